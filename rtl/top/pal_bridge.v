@@ -46,6 +46,7 @@ module pal_bridge (
 );
 
 `include "pal_params.vh"
+`include "pal_flit.vh"
 
     // Link control
     wire [PAL_LK_W-1:0] lk_state;
