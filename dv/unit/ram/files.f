@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f dv/models/models.f
+dv/unit/ram/tb.sv

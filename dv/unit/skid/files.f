@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/common/common.f
+dv/checkers/pal_skid_chk.sv
+dv/unit/skid/tb.sv
