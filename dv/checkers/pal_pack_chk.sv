@@ -1,0 +1,178 @@
+// Packer assertions
+
+module pal_pack_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [31:0] adm_q_count,
+    input logic [95:0] co_credit_avail,
+    input logic rp_window_open,
+    input logic rp_rpl_valid,
+    input logic [2:0] lk_state,
+    input logic lk_tx_en,
+    input logic lk_flush,
+    input logic lk_ctrl_req,
+    input logic phy_link_up,
+    input logic phy_tx_valid,
+    input logic phy_tx_flit_start,
+    input logic [511:0] phy_tx_data,
+    input logic pk_deq_valid,
+    input logic [2:0] pk_deq_class,
+    input logic [2:0] pk_deq_count,
+    input logic pk_free_valid,
+    input logic pk_commit_valid,
+    input logic [1:0] pk_commit_start,
+    input logic [3:0] pk_commit_slots,
+    input logic pk_rpl_take,
+    input logic pk_sent_valid,
+    input logic [2:0] pk_sent_class,
+    input logic [2:0] pk_sent_cells,
+    input logic pk_fields_take,
+    input logic pk_ctrl_done,
+    input logic pk_tx_idle,
+    input logic pk_flit_sent,
+    input logic pk_lost
+);
+
+  localparam logic [2:0] INIT = 3'd1;
+  localparam logic [2:0] ACTIVE = 3'd2;
+
+  // Track the beat number on the PHY
+  logic [1:0] beat;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat <= 2'd0;
+    else if (phy_tx_valid) beat <= phy_tx_flit_start ? 2'd1 : beat + 2'd1;
+    else beat <= 2'd0;
+  end
+
+  wire [3:0] hdr_slots = phy_tx_data[27:24];
+  wire [2:0] hdr_type = phy_tx_data[23:21];
+  logic cut;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut <= 1'b0;
+    else cut <= !phy_link_up || lk_flush;
+  end
+
+  // Four consecutive beats, flit start on beat 0 only
+  a_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_flit_start |-> phy_tx_valid);
+  a_start_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_valid && beat == 2'd0 |-> phy_tx_flit_start);
+  a_start_mid :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_flit_start |-> beat == 2'd0);
+  a_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat != 2'd0 && !cut |-> phy_tx_valid && !phy_tx_flit_start);
+
+  // Nothing on the wire outside INIT and ACTIVE or with the link down
+  a_link :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_valid |-> $past(phy_link_up));
+  a_state :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_flit_start |-> $past(
+      lk_state, 2
+  ) == INIT || $past(
+      lk_state, 2
+  ) == ACTIVE);
+  a_data_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_tx_flit_start && hdr_slots != 4'd0 |-> $past(
+      lk_tx_en, 2
+  ));
+  a_init_only :
+  assert property (@(posedge clk) disable iff (!rst_n) phy_tx_flit_start && $past(
+      lk_state, 2
+  ) == INIT |-> hdr_slots == 4'd0 && (hdr_type == 3'd1 || hdr_type == 3'd2));
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_tx_idle |-> !phy_tx_valid);
+
+  // Dequeue within the head cache, never one class on consecutive cycles
+  a_deq_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_deq_valid |-> pk_deq_count != 3'd0 && pk_deq_count <= 3'd4 &&
+      {1'b0, pk_deq_count} <= adm_q_count[pk_deq_class*4+:4]);
+  a_deq_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_deq_valid && $past(
+      pk_deq_valid
+  ) |-> pk_deq_class != $past(
+      pk_deq_class
+  ));
+
+  // Far-end credit never overspent
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_sent_valid |-> pk_sent_cells != 3'd0 && pk_sent_cells <= 3'd4 &&
+      {9'd0, pk_sent_cells} <= co_credit_avail[pk_sent_class*12+:12]);
+  a_sent_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_sent_valid |-> pk_commit_valid);
+
+  // Commit rules
+  a_commit_layout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_commit_valid |-> pk_commit_slots != 4'd0 && pk_commit_slots <= 4'd15);
+  a_commit_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_commit_valid |-> $past(
+      lk_tx_en
+  ) && $past(
+      rp_window_open
+  ) && !$past(
+      rp_rpl_valid
+  ));
+  a_take_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_rpl_take |-> $past(
+      rp_rpl_valid
+  ) && $past(
+      lk_tx_en
+  ));
+  a_one_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pk_commit_valid, pk_rpl_take, pk_ctrl_done}
+  ));
+  a_boundary_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_commit_valid || pk_rpl_take || pk_ctrl_done |=>
+      !(pk_commit_valid || pk_rpl_take || pk_ctrl_done));
+
+  // Control request handshake
+  a_ctrl_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_ctrl_done |-> $past(lk_ctrl_req));
+  a_fields_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take |=> !pk_fields_take);
+  a_flit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_flit_sent |-> phy_tx_valid);
+  a_free_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_free_valid |-> pk_lost);
+
+endmodule
+
+bind pal_pack pal_pack_chk u_pal_pack_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adm_q_count(adm_q_count),
+    .co_credit_avail(co_credit_avail),
+    .rp_window_open(rp_window_open),
+    .rp_rpl_valid(rp_rpl_valid),
+    .lk_state(lk_state),
+    .lk_tx_en(lk_tx_en),
+    .lk_flush(lk_flush),
+    .lk_ctrl_req(lk_ctrl_req),
+    .phy_link_up(phy_link_up),
+    .phy_tx_valid(phy_tx_valid),
+    .phy_tx_flit_start(phy_tx_flit_start),
+    .phy_tx_data(phy_tx_data),
+    .pk_deq_valid(pk_deq_valid),
+    .pk_deq_class(pk_deq_class),
+    .pk_deq_count(pk_deq_count),
+    .pk_free_valid(pk_free_valid),
+    .pk_commit_valid(pk_commit_valid),
+    .pk_commit_start(pk_commit_start),
+    .pk_commit_slots(pk_commit_slots),
+    .pk_rpl_take(pk_rpl_take),
+    .pk_sent_valid(pk_sent_valid),
+    .pk_sent_class(pk_sent_class),
+    .pk_sent_cells(pk_sent_cells),
+    .pk_fields_take(pk_fields_take),
+    .pk_ctrl_done(pk_ctrl_done),
+    .pk_tx_idle(pk_tx_idle),
+    .pk_flit_sent(pk_flit_sent),
+    .pk_lost(pk_lost)
+);

@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/pack/pack.f
+dv/checkers/pal_pack_chk.sv
+dv/unit/pack/tb.sv

@@ -1,0 +1,256 @@
+// Packer beat alignment, CRC and PHY output
+
+module pal_pack_beat (
+    clk,
+    rst_n,
+    lk_flush,
+    lk_state,
+    lk_tx_en,
+    phy_link_up,
+    adm_rd_data,
+    co_ack_seq,
+    co_nak,
+    co_cred0,
+    co_cred1,
+    tag_valid,
+    tag_read,
+    tag_beat,
+    tag_index,
+    tag_start,
+    tag_use_carry,
+    tag_capture,
+    tag_words,
+    tag_kind,
+    tag_seq,
+    tag_type,
+    tag_slots,
+    tag_eop,
+    tag_echo,
+    tag_active,
+    beat_busy,
+    phy_tx_valid,
+    phy_tx_flit_start,
+    phy_tx_data,
+    pk_fields_take,
+    pk_flit_sent,
+    pk_nak_sent
+);
+
+  `include "pal_params.vh"
+  `include "pal_flit.vh"
+
+  localparam [1:0] KIND_NEW = 2'd0;
+  localparam [1:0] KIND_REPLAY = 2'd1;
+  localparam [1:0] KIND_NORMAL = 2'd2;
+  localparam [1:0] KIND_INIT = 2'd3;
+  localparam WORDS = PAL_BEAT_BYTES / 4;
+  localparam CARRY_W = PAL_CELL_BITS - PAL_SLOT_BITS;
+  localparam CRED_LSB = 8 * (PAL_CRED_BYTE - 3 * PAL_BEAT_BYTES);
+  localparam CRC0_LSB = 8 * (PAL_CRC0_BYTE - 3 * PAL_BEAT_BYTES);
+
+  input wire clk;
+  input wire rst_n;
+  input wire lk_flush;
+  input wire [PAL_LK_W-1:0] lk_state;
+  input wire lk_tx_en;
+  input wire phy_link_up;
+  input wire [PAL_CELL_BITS-1:0] adm_rd_data;
+  input wire [PAL_SEQ_W-1:0] co_ack_seq;
+  input wire co_nak;
+  input wire [PAL_CRED_ENTRY_W-1:0] co_cred0;
+  input wire [PAL_CRED_ENTRY_W-1:0] co_cred1;
+  input wire tag_valid;
+  input wire tag_read;
+  input wire tag_beat;
+  input wire [1:0] tag_index;
+  input wire [1:0] tag_start;
+  input wire tag_use_carry;
+  input wire tag_capture;
+  input wire [WORDS-1:0] tag_words;
+  input wire [1:0] tag_kind;
+  input wire [PAL_SEQ_W-1:0] tag_seq;
+  input wire [2:0] tag_type;
+  input wire [PAL_SLOT_W-1:0] tag_slots;
+  input wire [3:0] tag_eop;
+  input wire [PAL_TAG_W-1:0] tag_echo;
+  input wire tag_active;
+  output wire beat_busy;
+  output reg phy_tx_valid;
+  output reg phy_tx_flit_start;
+  output reg [PAL_DATA_W-1:0] phy_tx_data;
+  output reg pk_fields_take;
+  output reg pk_flit_sent;
+  output reg pk_nak_sent;
+
+  // Previous cell and carry slots
+  reg [PAL_CELL_BITS-1:96] prev_cell;
+  reg [CARRY_W-1:0] carry_data;
+
+  // Shift the cell pair by the start offset; the header takes 4 bytes
+  wire [PAL_CELL_BITS-1:0] this_cell = tag_read ? adm_rd_data : {PAL_CELL_BITS{1'b0}};
+  wire [PAL_CELL_BITS-1:96] last_cell = tag_use_carry ? {carry_data, 32'd0} : prev_cell;
+  // Only bytes 12 to 123 of the pair can reach a beat
+  wire [895:0] pair = {this_cell[479:0], last_cell};
+  reg [PAL_DATA_W-1:0] shifted;
+  reg [PAL_DATA_W-1:0] aligned;
+  integer w;
+
+  always @* begin
+    case (tag_start)
+      2'd0: shifted = pair[384+:PAL_DATA_W];
+      2'd1: shifted = pair[0+:PAL_DATA_W];
+      2'd2: shifted = pair[128+:PAL_DATA_W];
+      default: shifted = pair[256+:PAL_DATA_W];
+    endcase
+    for (w = 0; w < WORDS; w = w + 1) aligned[32*w+:32] = shifted[32*w+:32] & {32{tag_words[w]}};
+  end
+
+  always @(posedge clk) begin
+    if (tag_valid) prev_cell <= this_cell[PAL_CELL_BITS-1:96];
+    if (tag_valid && tag_capture) carry_data <= this_cell[PAL_CELL_BITS-1:PAL_SLOT_BITS];
+  end
+
+  // Decide at beat 0 whether the flit goes on the wire
+  wire kind_data = tag_kind == KIND_NEW || tag_kind == KIND_REPLAY;
+  wire start_allowed = phy_link_up && (kind_data ? lk_tx_en :
+      (tag_kind == KIND_NORMAL) ? (lk_tx_en && lk_state == PAL_LK_ACTIVE) :
+      (lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE));
+  wire first_beat = tag_valid && tag_beat && tag_index == 2'd0;
+  reg live;
+  wire beat_go = tag_valid && tag_beat && (first_beat ? start_allowed : (live && phy_link_up));
+
+  // Aligned beat stage
+  reg s1_valid;
+  reg [1:0] s1_index;
+  reg [PAL_DATA_W-1:0] s1_data;
+  reg [1:0] s1_kind;
+  reg [PAL_SEQ_W-1:0] s1_seq;
+  reg [2:0] s1_type;
+  reg [PAL_SLOT_W-1:0] s1_slots;
+  reg [3:0] s1_eop;
+  reg [PAL_TAG_W-1:0] s1_echo;
+  reg s1_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 1'b0;
+      s1_valid <= 1'b0;
+      s1_index <= 2'd0;
+      s1_kind <= 2'd0;
+      s1_seq <= {PAL_SEQ_W{1'b0}};
+      s1_type <= 3'd0;
+      s1_slots <= {PAL_SLOT_W{1'b0}};
+      s1_eop <= 4'd0;
+      s1_echo <= {PAL_TAG_W{1'b0}};
+      s1_active <= 1'b0;
+      pk_fields_take <= 1'b0;
+    end else if (lk_flush) begin
+      live <= 1'b0;
+      s1_valid <= 1'b0;
+      pk_fields_take <= 1'b0;
+    end else begin
+      s1_valid <= beat_go;
+      pk_fields_take <= first_beat && start_allowed && tag_kind != KIND_INIT;
+      if (tag_valid && tag_beat) begin
+        s1_index <= tag_index;
+        live <= beat_go && tag_index != 2'd3;
+      end else if (!phy_link_up) begin
+        live <= 1'b0;
+      end
+      if (first_beat) begin
+        s1_kind <= tag_kind;
+        s1_seq <= tag_seq;
+        s1_type <= tag_type;
+        s1_slots <= tag_slots;
+        s1_eop <= tag_eop;
+        s1_echo <= tag_echo;
+        s1_active <= tag_active;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_valid && tag_beat) s1_data <= aligned;
+  end
+
+  // Bind ack, NAK and credit fields as the header leaves
+  wire s1_init = s1_kind == KIND_INIT;
+  wire header_nak = s1_init ? 1'b0 : co_nak;
+  wire [PAL_SEQ_W-1:0] header_ack = s1_init ? s1_echo : co_ack_seq;
+  wire [31:0] header = {s1_eop, s1_slots, s1_type, header_nak, header_ack, s1_seq};
+  reg [31:0] credit_field;
+  reg nak_q;
+  reg [31:0] crc_part;
+  reg [31:0] crc0;
+  reg [PAL_DATA_W-1:0] patched;
+
+  always @* begin
+    patched = s1_data;
+    if (s1_index == 2'd0) patched[31:0] = header;
+    if (s1_index == 2'd3) patched[CRED_LSB+:32] = credit_field;
+  end
+
+  // CRC slices per beat
+  wire [31:0] slice_in = (s1_index == 2'd1) ? crc_part : PAL_CRC_PRESET;
+  wire [31:0] slice_out;
+  wire [31:0] tail_out;
+
+  pal_crc32_slice #(
+      .BYTES(PAL_BEAT_BYTES)
+  ) u_slice (
+      .crc_in(slice_in),
+      .data(patched),
+      .crc_out(slice_out)
+  );
+
+  pal_crc32_slice #(
+      .BYTES(PAL_BEAT_BYTES - 8)
+  ) u_tail (
+      .crc_in(crc_part),
+      .data(patched[CRC0_LSB-1:0]),
+      .crc_out(tail_out)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_field <= 32'd0;
+      nak_q <= 1'b0;
+      crc_part <= 32'd0;
+      crc0 <= 32'd0;
+    end else if (s1_valid) begin
+      case (s1_index)
+        2'd0: begin
+          crc_part <= slice_out;
+          nak_q <= header_nak;
+          credit_field <= s1_init ? {31'd0, s1_active} : {co_cred1, co_cred0};
+        end
+        2'd1: crc0 <= ~slice_out;
+        2'd2: crc_part <= slice_out;
+        default: ;
+      endcase
+    end
+  end
+
+  // PHY output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_tx_valid <= 1'b0;
+      phy_tx_flit_start <= 1'b0;
+      pk_flit_sent <= 1'b0;
+      pk_nak_sent <= 1'b0;
+    end else begin
+      phy_tx_valid <= s1_valid && phy_link_up && !lk_flush;
+      phy_tx_flit_start <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd0;
+      pk_flit_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd3;
+      pk_nak_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd3 && nak_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_index == 2'd3) phy_tx_data <= {~tail_out, crc0, patched[CRC0_LSB-1:0]};
+    else phy_tx_data <= patched;
+  end
+
+  assign beat_busy = s1_valid;
+
+endmodule

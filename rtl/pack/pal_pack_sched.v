@@ -1,0 +1,435 @@
+// Packer class choice and commit
+
+module pal_pack_sched (
+    clk,
+    rst_n,
+    adm_q_count,
+    adm_q_cell,
+    adm_q_eop,
+    co_credit_avail,
+    co_ctrl_req,
+    rp_window_open,
+    rp_next_seq,
+    rp_send_seq,
+    rp_rpl_valid,
+    rp_rpl_seq,
+    rp_rpl_class,
+    rp_rpl_start,
+    rp_rpl_slots,
+    rp_rpl_eop,
+    rp_rpl_cells,
+    lk_state,
+    lk_tx_en,
+    lk_flush,
+    lk_ctrl_req,
+    lk_ctrl_subtype,
+    lk_ctrl_tag,
+    lk_ctrl_echo,
+    lk_ctrl_active,
+    lk_cfg_quantum,
+    phy_link_up,
+    fetch_busy,
+    pipe_busy,
+    pk_deq_valid,
+    pk_deq_class,
+    pk_deq_count,
+    pk_free_valid,
+    pk_free_cell,
+    pk_free_class,
+    pk_commit_valid,
+    pk_commit_class,
+    pk_commit_start,
+    pk_commit_slots,
+    pk_commit_eop,
+    pk_commit_cells,
+    pk_rpl_take,
+    pk_sent_valid,
+    pk_sent_class,
+    pk_sent_cells,
+    pk_ctrl_done,
+    pk_lost,
+    job_go,
+    job_kind,
+    job_seq,
+    job_type,
+    job_slots,
+    job_eop,
+    job_start,
+    job_cells,
+    job_count,
+    job_carry_in,
+    job_carry_out,
+    job_echo,
+    job_active
+);
+
+  `include "pal_params.vh"
+  `include "pal_flit.vh"
+
+  localparam [1:0] KIND_NEW = 2'd0;
+  localparam [1:0] KIND_REPLAY = 2'd1;
+  localparam [1:0] KIND_NORMAL = 2'd2;
+  localparam [1:0] KIND_INIT = 2'd3;
+  localparam DEFICIT_W = 12;
+  localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = -12'sd16;
+  localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
+  localparam VIS_W = PAL_HEAD_VIS * PAL_TX_CELL_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PAL_CLASSES*PAL_HEAD_CNT_W-1:0] adm_q_count;
+  input wire [PAL_CLASSES*VIS_W-1:0] adm_q_cell;
+  input wire [PAL_CLASSES*PAL_HEAD_VIS-1:0] adm_q_eop;
+  input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_credit_avail;
+  input wire co_ctrl_req;
+  input wire rp_window_open;
+  input wire [PAL_SEQ_W-1:0] rp_next_seq;
+  input wire [PAL_SEQ_W-1:0] rp_send_seq;
+  input wire rp_rpl_valid;
+  input wire [PAL_SEQ_W-1:0] rp_rpl_seq;
+  input wire [PAL_CLASS_W-1:0] rp_rpl_class;
+  input wire [1:0] rp_rpl_start;
+  input wire [PAL_SLOT_W-1:0] rp_rpl_slots;
+  input wire [3:0] rp_rpl_eop;
+  input wire [CELLS_W-1:0] rp_rpl_cells;
+  input wire [PAL_LK_W-1:0] lk_state;
+  input wire lk_tx_en;
+  input wire lk_flush;
+  input wire lk_ctrl_req;
+  input wire [2:0] lk_ctrl_subtype;
+  input wire [PAL_TAG_W-1:0] lk_ctrl_tag;
+  input wire [PAL_TAG_W-1:0] lk_ctrl_echo;
+  input wire lk_ctrl_active;
+  input wire [PAL_CLASSES*PAL_QUANTUM_W-1:0] lk_cfg_quantum;
+  input wire phy_link_up;
+  input wire fetch_busy;
+  input wire pipe_busy;
+  output reg pk_deq_valid;
+  output reg [PAL_CLASS_W-1:0] pk_deq_class;
+  output reg [2:0] pk_deq_count;
+  output reg pk_free_valid;
+  output reg [PAL_TX_CELL_W-1:0] pk_free_cell;
+  output reg [PAL_CLASS_W-1:0] pk_free_class;
+  output reg pk_commit_valid;
+  output reg [PAL_CLASS_W-1:0] pk_commit_class;
+  output reg [1:0] pk_commit_start;
+  output reg [PAL_SLOT_W-1:0] pk_commit_slots;
+  output reg [3:0] pk_commit_eop;
+  output reg [CELLS_W-1:0] pk_commit_cells;
+  output reg pk_rpl_take;
+  output reg pk_sent_valid;
+  output reg [PAL_CLASS_W-1:0] pk_sent_class;
+  output reg [2:0] pk_sent_cells;
+  output reg pk_ctrl_done;
+  output reg pk_lost;
+  output wire job_go;
+  output reg [1:0] job_kind;
+  output reg [PAL_SEQ_W-1:0] job_seq;
+  output reg [2:0] job_type;
+  output reg [PAL_SLOT_W-1:0] job_slots;
+  output reg [3:0] job_eop;
+  output reg [1:0] job_start;
+  output reg [CELLS_W-1:0] job_cells;
+  output reg [2:0] job_count;
+  output reg job_carry_in;
+  output reg job_carry_out;
+  output reg [PAL_TAG_W-1:0] job_echo;
+  output reg job_active;
+
+  // Carry cell and per-class scheduling state
+  reg carry_valid;
+  reg [PAL_CLASS_W-1:0] carry_class;
+  reg [1:0] carry_slots;
+  reg [PAL_TX_CELL_W-1:0] carry_cell;
+  reg carry_eop;
+  reg [PAL_CLASSES-1:0] open_packet;
+  reg [PAL_CLASSES-1:0] drain;
+  reg [PAL_CLASSES*DEFICIT_W-1:0] deficit;
+  reg [PAL_CLASS_W-1:0] current;
+
+  // Pick the first set bit at or after a starting class
+  function [PAL_CLASS_W:0] rr_pick;
+    input [PAL_CLASSES-1:0] mask;
+    input [PAL_CLASS_W-1:0] first;
+    integer i;
+    reg [PAL_CLASS_W-1:0] index;
+    begin
+      rr_pick = {(PAL_CLASS_W + 1) {1'b0}};
+      for (i = PAL_CLASSES - 1; i >= 0; i = i - 1) begin
+        index = first + i[PAL_CLASS_W-1:0];
+        if (mask[index]) rr_pick = {1'b1, index};
+      end
+    end
+  endfunction
+
+  // Per-class eligibility and cell counts
+  reg [PAL_CLASSES-1:0] eligible;
+  reg [PAL_CLASSES-1:0] positive;
+  reg [PAL_CLASSES-1:0] refill_positive;
+  reg [PAL_CLASSES-1:0] empty;
+  reg [PAL_CLASSES*3-1:0] fit_cells;
+  reg [PAL_CLASSES-1:0] drain_ready;
+  integer c;
+  reg [PAL_HEAD_CNT_W-1:0] count_c;
+  reg [PAL_TOTAL_W-1:0] credit_c;
+  reg [2:0] count4;
+  reg [2:0] credit4;
+  reg [2:0] room;
+  reg [2:0] fit;
+  reg [DEFICIT_W-1:0] deficit_c;
+  reg [DEFICIT_W-1:0] refill_c;
+  reg deq_last;
+
+  always @* begin
+    eligible = {PAL_CLASSES{1'b0}};
+    positive = {PAL_CLASSES{1'b0}};
+    refill_positive = {PAL_CLASSES{1'b0}};
+    empty = {PAL_CLASSES{1'b0}};
+    fit_cells = {PAL_CLASSES * 3{1'b0}};
+    drain_ready = {PAL_CLASSES{1'b0}};
+    for (c = 0; c < PAL_CLASSES; c = c + 1) begin
+      count_c = adm_q_count[c*PAL_HEAD_CNT_W+:PAL_HEAD_CNT_W];
+      credit_c = co_credit_avail[c*PAL_TOTAL_W+:PAL_TOTAL_W];
+      count4 = (count_c > 4) ? 3'd4 : count_c[2:0];
+      credit4 = (credit_c > 4) ? 3'd4 : credit_c[2:0];
+      room = (carry_valid && carry_class == c[PAL_CLASS_W-1:0] && carry_slots == 2'd3) ? 3'd3 : 3'd4;
+      fit = count4;
+      if (credit4 < fit) fit = credit4;
+      if (room < fit) fit = room;
+      fit_cells[c*3+:3] = fit;
+      deq_last = pk_deq_valid && pk_deq_class == c[PAL_CLASS_W-1:0];
+      eligible[c] = count_c != 0 && credit_c != 0 && !drain[c] && !deq_last;
+      empty[c] = count_c == 0 && !(carry_valid && carry_class == c[PAL_CLASS_W-1:0]);
+      drain_ready[c] = drain[c] && count_c != 0 && !deq_last;
+      deficit_c = deficit[c*DEFICIT_W+:DEFICIT_W];
+      refill_c = deficit_c + {{(DEFICIT_W - PAL_QUANTUM_W) {1'b0}},
+                              lk_cfg_quantum[c*PAL_QUANTUM_W+:PAL_QUANTUM_W]};
+      positive[c] = !deficit_c[DEFICIT_W-1] && deficit_c != 0;
+      refill_positive[c] = !refill_c[DEFICIT_W-1] && refill_c != 0;
+    end
+  end
+
+  // Deficit round robin choice
+  wire [PAL_CLASS_W:0] pick_positive = rr_pick(eligible & positive, current);
+  wire [PAL_CLASSES-1:0] refill_set = (|(eligible & refill_positive)) ?
+      (eligible & refill_positive) : eligible;
+  wire [PAL_CLASS_W:0] pick_refill = rr_pick(refill_set, current + 1'b1);
+  wire replenish = !carry_valid && !pick_positive[PAL_CLASS_W];
+  wire [PAL_CLASS_W-1:0] new_class = carry_valid ? carry_class :
+      (pick_positive[PAL_CLASS_W] ? pick_positive[PAL_CLASS_W-1:0] : pick_refill[PAL_CLASS_W-1:0]);
+  wire new_ready = carry_valid || pick_refill[PAL_CLASS_W];
+
+  // Boundary priority
+  wire can_commit = !fetch_busy && !lk_flush && phy_link_up;
+  wire ctrl_state = lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE;
+  wire data_state = lk_tx_en && lk_state == PAL_LK_ACTIVE;
+  wire ctrl_go = can_commit && lk_ctrl_req && ctrl_state;
+  wire replay_go = can_commit && !ctrl_go && data_state && rp_rpl_valid;
+  wire new_go = can_commit && !ctrl_go && data_state && !rp_rpl_valid && rp_window_open &&
+      new_ready;
+  wire normal_go = can_commit && !ctrl_go && !replay_go && !new_go && data_state &&
+      co_ctrl_req && !pipe_busy;
+  assign job_go = ctrl_go || replay_go || new_go || normal_go;
+
+  // Layout of the new flit
+  wire [2:0] take = fit_cells[new_class*3+:3];
+  wire [VIS_W-1:0] head_cells = adm_q_cell[new_class*VIS_W+:VIS_W];
+  wire [PAL_HEAD_VIS-1:0] head_eop = adm_q_eop[new_class*PAL_HEAD_VIS+:PAL_HEAD_VIS];
+  wire [1:0] carry_in = carry_valid ? carry_slots : 2'd0;
+  wire [4:0] total = {3'd0, carry_in} + {take, 2'b00};
+  wire carry_next = total > 5'd15;
+  wire [PAL_SLOT_W-1:0] new_slots = carry_next ? 4'd15 : total[3:0];
+  wire [2:0] done_cells = carry_next ? take - 3'd1 : take;
+  wire [1:0] last_index = take[1:0] - 2'd1;
+  wire [PAL_TX_CELL_W-1:0] last_cell = head_cells[last_index*PAL_TX_CELL_W+:PAL_TX_CELL_W];
+  wire last_eop = head_eop[last_index];
+  reg [3:0] done_mask;
+  reg [VIS_W-1:0] take_cells;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < PAL_HEAD_VIS; k = k + 1) begin
+      done_mask[k] = k < done_cells;
+      take_cells[k*PAL_TX_CELL_W+:PAL_TX_CELL_W] = (k < take) ?
+          head_cells[k*PAL_TX_CELL_W+:PAL_TX_CELL_W] : {PAL_TX_CELL_W{1'b0}};
+    end
+  end
+
+  wire [3:0] done_eop = head_eop & done_mask;
+  wire [3:0] new_eop = carry_valid ? {done_eop[2:0], carry_eop} : done_eop;
+  wire [1:0] new_start = carry_valid ? (2'd0 - carry_slots) : 2'd0;
+  wire [CELLS_W-1:0] new_cells = carry_valid ? {take_cells, carry_cell} :
+      {{PAL_TX_CELL_W{1'b0}}, take_cells};
+  wire [2:0] new_count = carry_valid ? take + 3'd1 : take;
+
+  // Replayed flit layout
+  wire [4:0] replay_span = {3'd0, rp_rpl_start} + {1'b0, rp_rpl_slots};
+  wire [2:0] replay_count = replay_span[4:2] + {2'd0, replay_span[1:0] != 2'd0};
+
+  // Job handed to the fetch stage
+  always @* begin
+    job_kind = KIND_NEW;
+    job_seq = rp_next_seq;
+    job_type = new_class;
+    job_slots = new_slots;
+    job_eop = new_eop;
+    job_start = new_start;
+    job_cells = new_cells;
+    job_count = new_count;
+    job_carry_in = carry_valid;
+    job_carry_out = carry_next;
+    job_echo = {PAL_TAG_W{1'b0}};
+    job_active = 1'b0;
+    if (ctrl_go) begin
+      job_kind = KIND_INIT;
+      job_seq = lk_ctrl_tag;
+      job_type = lk_ctrl_subtype;
+      job_slots = {PAL_SLOT_W{1'b0}};
+      job_eop = 4'd0;
+      job_start = 2'd0;
+      job_cells = {CELLS_W{1'b0}};
+      job_count = 3'd0;
+      job_carry_in = 1'b0;
+      job_carry_out = 1'b0;
+      job_echo = lk_ctrl_echo;
+      job_active = lk_ctrl_active;
+    end else if (replay_go) begin
+      job_kind = KIND_REPLAY;
+      job_seq = rp_rpl_seq;
+      job_type = rp_rpl_class;
+      job_slots = rp_rpl_slots;
+      job_eop = rp_rpl_eop;
+      job_start = rp_rpl_start;
+      job_cells = rp_rpl_cells;
+      job_count = replay_count;
+      job_carry_in = 1'b0;
+      job_carry_out = 1'b0;
+    end else if (!new_go) begin
+      job_kind = KIND_NORMAL;
+      job_seq = rp_send_seq;
+      job_type = PAL_CTRL_NORMAL;
+      job_slots = {PAL_SLOT_W{1'b0}};
+      job_eop = 4'd0;
+      job_start = 2'd0;
+      job_cells = {CELLS_W{1'b0}};
+      job_count = 3'd0;
+      job_carry_in = 1'b0;
+      job_carry_out = 1'b0;
+    end
+  end
+
+  // Drain of open packets after a flush
+  wire [PAL_CLASS_W:0] drain_pick = rr_pick(drain_ready, {PAL_CLASS_W{1'b0}});
+  wire [PAL_CLASS_W-1:0] drain_class = drain_pick[PAL_CLASS_W-1:0];
+  wire drain_go = drain_pick[PAL_CLASS_W] && !new_go && !lk_flush;
+  wire [PAL_TX_CELL_W-1:0] drain_cell = adm_q_cell[drain_class*VIS_W+:PAL_TX_CELL_W];
+  wire drain_eop = adm_q_eop[drain_class*PAL_HEAD_VIS];
+
+  // Next deficits
+  reg [PAL_CLASSES*DEFICIT_W-1:0] deficit_next;
+  reg [DEFICIT_W-1:0] value;
+  integer d;
+
+  always @* begin
+    deficit_next = deficit;
+    for (d = 0; d < PAL_CLASSES; d = d + 1) begin
+      value = deficit[d*DEFICIT_W+:DEFICIT_W];
+      if (replenish && eligible[d])
+        value = value + {{(DEFICIT_W - PAL_QUANTUM_W) {1'b0}},
+                         lk_cfg_quantum[d*PAL_QUANTUM_W+:PAL_QUANTUM_W]};
+      if (empty[d] && !value[DEFICIT_W-1]) value = {DEFICIT_W{1'b0}};
+      if (new_class == d[PAL_CLASS_W-1:0]) value = value - {{(DEFICIT_W - 3) {1'b0}}, take};
+      if ($signed(value) < $signed(DEFICIT_FLOOR)) value = DEFICIT_FLOOR;
+      deficit_next[d*DEFICIT_W+:DEFICIT_W] = value;
+    end
+  end
+
+  // Scheduling state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_valid <= 1'b0;
+      carry_class <= {PAL_CLASS_W{1'b0}};
+      carry_slots <= 2'd0;
+      carry_cell <= {PAL_TX_CELL_W{1'b0}};
+      carry_eop <= 1'b0;
+      open_packet <= {PAL_CLASSES{1'b0}};
+      drain <= {PAL_CLASSES{1'b0}};
+      deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
+      current <= {PAL_CLASS_W{1'b0}};
+    end else if (lk_flush) begin
+      carry_valid <= 1'b0;
+      open_packet <= {PAL_CLASSES{1'b0}};
+      drain <= drain | open_packet;
+      deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
+      current <= {PAL_CLASS_W{1'b0}};
+    end else begin
+      if (new_go) begin
+        carry_valid <= carry_next;
+        carry_class <= new_class;
+        carry_slots <= total[1:0] - 2'd3;
+        if (take != 3'd0) begin
+          carry_cell <= last_cell;
+          carry_eop <= last_eop;
+          open_packet[new_class] <= !last_eop;
+        end
+        deficit <= deficit_next;
+        current <= new_class;
+      end
+      if (drain_go && drain_eop) drain[drain_class] <= 1'b0;
+    end
+  end
+
+  // Commit, dequeue, credit and free outputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_deq_valid <= 1'b0;
+      pk_deq_class <= {PAL_CLASS_W{1'b0}};
+      pk_deq_count <= 3'd0;
+      pk_free_valid <= 1'b0;
+      pk_free_cell <= {PAL_TX_CELL_W{1'b0}};
+      pk_free_class <= {PAL_CLASS_W{1'b0}};
+      pk_lost <= 1'b0;
+      pk_commit_valid <= 1'b0;
+      pk_commit_class <= {PAL_CLASS_W{1'b0}};
+      pk_commit_start <= 2'd0;
+      pk_commit_slots <= {PAL_SLOT_W{1'b0}};
+      pk_commit_eop <= 4'd0;
+      pk_commit_cells <= {CELLS_W{1'b0}};
+      pk_sent_valid <= 1'b0;
+      pk_sent_class <= {PAL_CLASS_W{1'b0}};
+      pk_sent_cells <= 3'd0;
+      pk_rpl_take <= 1'b0;
+      pk_ctrl_done <= 1'b0;
+    end else begin
+      pk_commit_valid <= new_go;
+      pk_sent_valid <= new_go && take != 3'd0;
+      pk_rpl_take <= replay_go;
+      pk_ctrl_done <= ctrl_go;
+      pk_deq_valid <= (new_go && take != 3'd0) || drain_go;
+      pk_free_valid <= (lk_flush && carry_valid) || drain_go;
+      pk_lost <= (lk_flush && carry_valid) || drain_go;
+      if (new_go) begin
+        pk_commit_class <= new_class;
+        pk_commit_start <= new_start;
+        pk_commit_slots <= new_slots;
+        pk_commit_eop <= new_eop;
+        pk_commit_cells <= new_cells;
+        pk_sent_class <= new_class;
+        pk_sent_cells <= take;
+        pk_deq_class <= new_class;
+        pk_deq_count <= take;
+      end else if (drain_go) begin
+        pk_deq_class <= drain_class;
+        pk_deq_count <= 3'd1;
+      end
+      if (lk_flush) begin
+        pk_free_cell  <= carry_cell;
+        pk_free_class <= carry_class;
+      end else if (drain_go) begin
+        pk_free_cell  <= drain_cell;
+        pk_free_class <= drain_class;
+      end
+    end
+  end
+
+endmodule
