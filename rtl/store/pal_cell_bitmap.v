@@ -1,0 +1,84 @@
+// Cell store bank free map
+
+module pal_cell_bitmap #(
+    parameter ROWS  = 256,
+    parameter ROW_W = 8,
+    parameter FREES = 5
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   clear,
+    input  wire                   alloc,
+    input  wire [      FREES-1:0] free_valid,
+    input  wire [FREES*ROW_W-1:0] free_row,
+    output reg                    cand_valid,
+    output reg  [      ROW_W-1:0] cand_row
+);
+
+  reg     [ ROWS-1:0] free_map;
+  reg     [ ROWS-1:0] freed;
+  reg     [ ROWS-1:0] taken;
+  wire    [ ROWS-1:0] map_keep;
+  wire    [ ROWS-1:0] map_take;
+  wire                keep_found;
+  wire    [ROW_W-1:0] keep_row;
+  wire                take_found;
+  wire    [ROW_W-1:0] take_row;
+  integer             k;
+
+  // Decode the rows freed this cycle
+  always @(*) begin
+    freed = {ROWS{1'b0}};
+    for (k = 0; k < FREES; k = k + 1) begin
+      if (free_valid[k]) freed[free_row[k*ROW_W+:ROW_W]] = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    taken = {ROWS{1'b0}};
+    taken[cand_row] = 1'b1;
+  end
+
+  // Search both outcomes of the allocation so that it selects late
+  assign map_keep = free_map | freed;
+  assign map_take = (free_map & ~taken) | freed;
+
+  pal_ffs #(
+      .N(ROWS),
+      .W(ROW_W)
+  ) u_ffs_keep (
+      .in   (map_keep),
+      .found(keep_found),
+      .index(keep_row)
+  );
+
+  pal_ffs #(
+      .N(ROWS),
+      .W(ROW_W)
+  ) u_ffs_take (
+      .in   (map_take),
+      .found(take_found),
+      .index(take_row)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_map   <= {ROWS{1'b1}};
+      cand_valid <= 1'b1;
+      cand_row   <= {ROW_W{1'b0}};
+    end else if (clear) begin
+      free_map   <= {ROWS{1'b1}};
+      cand_valid <= 1'b1;
+      cand_row   <= {ROW_W{1'b0}};
+    end else if (alloc) begin
+      free_map   <= map_take;
+      cand_valid <= take_found;
+      cand_row   <= take_row;
+    end else begin
+      free_map   <= map_keep;
+      cand_valid <= keep_found;
+      cand_row   <= keep_row;
+    end
+  end
+
+endmodule
