@@ -1,0 +1,2 @@
+rtl/adm/pal_adm_acct.v
+rtl/adm/pal_adm.v
