@@ -1,0 +1,2 @@
+rtl/rxbuf/pal_rxbuf_egress.v
+rtl/rxbuf/pal_rxbuf.v
