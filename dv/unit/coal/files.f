@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/coal/coal.f
+dv/checkers/pal_coal_chk.sv
+dv/unit/coal/tb.sv

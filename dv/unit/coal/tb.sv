@@ -1,0 +1,546 @@
+// Coalescer unit testbench
+
+module tb;
+
+  localparam int CLASSES = 8;
+  localparam int TW = 12;
+  localparam int MAX_ERRORS = 20;
+  localparam logic [2:0] LK_INIT = 3'd1;
+  localparam logic [2:0] LK_ACTIVE = 3'd2;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic [ 9:0] rc_ack_local = '1;
+  logic        rc_nak_req = 1'b0;
+  logic        rc_cred_valid = 1'b0;
+  logic [31:0] rc_cred_field = '0;
+  logic        rb_release_valid = 1'b0;
+  logic [ 2:0] rb_release_class = '0;
+  logic        pk_sent_valid = 1'b0;
+  logic [ 2:0] pk_sent_class = '0;
+  logic [ 2:0] pk_sent_cells = '0;
+  logic        pk_fields_take = 1'b0;
+  logic [ 2:0] lk_state = LK_ACTIVE;
+  logic        lk_flush = 1'b0;
+  logic [87:0] lk_cfg_credit_limit = '0;
+  logic [15:0] lk_cfg_coal_bound = 16'd8;
+  logic [15:0] lk_cfg_refresh = 16'd64;
+  wire  [ 9:0] co_ack_seq;
+  wire         co_nak;
+  wire  [15:0] co_cred0;
+  wire  [15:0] co_cred1;
+  wire         co_ctrl_req;
+  wire  [95:0] co_credit_avail;
+  wire  [95:0] co_ledger_sent;
+  wire  [95:0] co_ledger_rcvd;
+
+  always #5 clk = ~clk;
+
+  pal_coal u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rc_ack_local       (rc_ack_local),
+      .rc_nak_req         (rc_nak_req),
+      .rc_cred_valid      (rc_cred_valid),
+      .rc_cred_field      (rc_cred_field),
+      .rb_release_valid   (rb_release_valid),
+      .rb_release_class   (rb_release_class),
+      .pk_sent_valid      (pk_sent_valid),
+      .pk_sent_class      (pk_sent_class),
+      .pk_sent_cells      (pk_sent_cells),
+      .pk_fields_take     (pk_fields_take),
+      .lk_state           (lk_state),
+      .lk_flush           (lk_flush),
+      .lk_cfg_credit_limit(lk_cfg_credit_limit),
+      .lk_cfg_coal_bound  (lk_cfg_coal_bound),
+      .lk_cfg_refresh     (lk_cfg_refresh),
+      .co_ack_seq         (co_ack_seq),
+      .co_nak             (co_nak),
+      .co_cred0           (co_cred0),
+      .co_cred1           (co_cred1),
+      .co_ctrl_req        (co_ctrl_req),
+      .co_credit_avail    (co_credit_avail),
+      .co_ledger_sent     (co_ledger_sent),
+      .co_ledger_rcvd     (co_ledger_rcvd)
+  );
+
+  // Reference model state, as the outputs should show it this cycle
+  int    m_total[CLASSES];
+  int    m_sent[CLASSES];
+  int    m_age[$];
+  int    m_rotate;
+  int    m_ack;
+  int    m_ack_sent;
+  bit    m_nak;
+  int    m_coal;
+  int    m_refresh;
+  bit    m_req;
+  int    m_ledger_sent[CLASSES];
+  int    m_ledger_rcvd[CLASSES];
+  int    m_avail[CLASSES];
+
+  // Far end: cells it has released back, never more than were sent
+  int    far_total[CLASSES];
+  int    since_sent[CLASSES];
+
+  // Stimulus controls
+  int    release_pct;
+  logic [7:0] release_mask;
+  int    take_min;
+  int    take_max;
+  int    take_wait;
+  bit    take_off;
+  int    nak_pct;
+  int    ack_pct;
+  int    send_pct;
+  int    cred_pct;
+  int    init_pct;
+  bit    flush_now;
+  bit    reset_now;
+
+  // Settings applied at the next cycle's inputs
+  logic [ 2:0] want_state = LK_ACTIVE;
+  logic [87:0] want_limit = '0;
+  logic [15:0] want_bound = 16'd8;
+  logic [15:0] want_refresh = 16'd64;
+
+  int    cycle;
+  int    errors;
+  int    case_errors;
+  int    passed;
+  int    failed;
+  int    takes;
+  int    clamped;
+  int    first_after_reset;
+
+  function automatic int mod(int v);
+    return ((v % 4096) + 4096) % 4096;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) $fatal(1, "too many errors");
+  endtask
+
+  function automatic int limit_of(int c);
+    return int'(lk_cfg_credit_limit[c*11+:11]);
+  endfunction
+
+  function automatic int avail_of(int c);
+    return int'(co_credit_avail[c*12+:12]);
+  endfunction
+
+  function automatic logic [15:0] entry(int c);
+    return {1'b1, c[2:0], m_total[c][11:0]};
+  endfunction
+
+  function automatic logic [15:0] want_cred1();
+    if (m_age.size() != 0) return entry(m_age[0]);
+    return entry((m_rotate + 1) % CLASSES);
+  endfunction
+
+  task automatic model_reset();
+    for (int c = 0; c < CLASSES; c++) begin
+      m_total[c]       = 0;
+      m_sent[c]        = 0;
+      m_ledger_sent[c] = 0;
+      m_ledger_rcvd[c] = 0;
+      m_avail[c]       = 0;
+      far_total[c]     = 0;
+      since_sent[c]    = 0;
+    end
+    m_age.delete();
+    m_rotate   = 0;
+    m_ack      = 1023;
+    m_ack_sent = 1023;
+    m_nak      = 1'b0;
+    m_coal     = 0;
+    m_refresh  = 0;
+    m_req      = 1'b0;
+  endtask
+
+  // Compare every output with the model
+  task automatic check_outputs();
+    if (co_ack_seq != m_ack[9:0])
+      fail($sformatf("co_ack_seq %0d, expected %0d", co_ack_seq, m_ack));
+    if (co_nak != m_nak) fail($sformatf("co_nak %0d, expected %0d", co_nak, m_nak));
+    if (co_cred0 != entry(m_rotate))
+      fail($sformatf("co_cred0 %h, expected %h", co_cred0, entry(m_rotate)));
+    if (co_cred1 != want_cred1())
+      fail($sformatf("co_cred1 %h, expected %h", co_cred1, want_cred1()));
+    if (co_ctrl_req != m_req) fail($sformatf("co_ctrl_req %0d, expected %0d", co_ctrl_req, m_req));
+    for (int c = 0; c < CLASSES; c++) begin
+      if (avail_of(c) != m_avail[c])
+        fail($sformatf("class %0d credit %0d, expected %0d", c, avail_of(c), m_avail[c]));
+      if (int'(co_ledger_sent[c*12+:12]) != m_ledger_sent[c])
+        fail(
+            $sformatf(
+            "class %0d ledger sent %0d, expected %0d", c, co_ledger_sent[c*12+:12], m_ledger_sent[c]
+            ));
+      if (int'(co_ledger_rcvd[c*12+:12]) != m_ledger_rcvd[c])
+        fail($sformatf(
+             "class %0d ledger received %0d, expected %0d",
+             c,
+             co_ledger_rcvd[c*12+:12],
+             m_ledger_rcvd[c]
+             ));
+    end
+  endtask
+
+  // Advance the model by the inputs of this cycle
+  task automatic model_step();
+    bit active;
+    bit news;
+    bit news_next;
+    bit pend[CLASSES];
+    int q[$];
+    active = (lk_state == LK_ACTIVE);
+    news   = (m_ack != m_ack_sent) || (m_age.size() != 0);
+
+    if (lk_flush) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        m_total[c]       = 0;
+        m_sent[c]        = 0;
+        m_ledger_sent[c] = 0;
+        m_ledger_rcvd[c] = 0;
+      end
+      m_age.delete();
+      m_ack_sent = 1023;
+      m_nak      = 1'b0;
+    end else begin
+      // What a take carried
+      if (pk_fields_take) begin
+        m_sent[co_cred0[14:12]] = int'(co_cred0[11:0]);
+        m_sent[co_cred1[14:12]] = int'(co_cred1[11:0]);
+        m_ack_sent = m_ack;
+        m_rotate = (m_rotate + 1) % CLASSES;
+      end
+      if (rb_release_valid) m_total[rb_release_class] = mod(m_total[rb_release_class] + 1);
+      m_nak = rc_nak_req || (m_nak && !pk_fields_take);
+
+      // Pending classes keep their age; new ones join at the back
+      foreach (m_age[i]) if (m_total[m_age[i]] != m_sent[m_age[i]]) q.push_back(m_age[i]);
+      for (int c = 0; c < CLASSES; c++) begin
+        bit found;
+        found = 1'b0;
+        foreach (q[i]) if (q[i] == c) found = 1'b1;
+        if (!found && m_total[c] != m_sent[c]) q.push_back(c);
+      end
+      m_age = q;
+
+      // Ledger
+      if (pk_sent_valid)
+        m_ledger_sent[pk_sent_class] = mod(m_ledger_sent[pk_sent_class] + pk_sent_cells);
+      if (rc_cred_valid) begin
+        if (rc_cred_field[15]) m_ledger_rcvd[rc_cred_field[14:12]] = int'(rc_cred_field[11:0]);
+        if (rc_cred_field[31]) m_ledger_rcvd[rc_cred_field[30:28]] = int'(rc_cred_field[27:16]);
+      end
+    end
+    if (lk_flush && pk_fields_take) m_rotate = (m_rotate + 1) % CLASSES;
+    m_ack = int'(rc_ack_local);
+
+    for (int c = 0; c < CLASSES; c++) begin
+      int out;
+      out = mod(m_ledger_sent[c] - m_ledger_rcvd[c]);
+      m_avail[c] = (out > limit_of(c)) ? 0 : limit_of(c) - out;
+    end
+
+    // Control flit timers
+    if (pk_fields_take || lk_flush || !news) m_coal = 0;
+    else if (m_coal < 65535) m_coal++;
+    if (pk_fields_take || lk_flush || !active) m_refresh = 0;
+    else if (m_refresh < 65535) m_refresh++;
+    news_next = (m_ack != m_ack_sent) || (m_age.size() != 0);
+    m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) ||
+                                    m_refresh >= lk_cfg_refresh);
+  endtask
+
+  // One cycle: drive inputs, check outputs, advance the model
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+
+    if (reset_now) begin
+      reset_now = 1'b0;
+      rst_n     = 1'b0;
+      model_reset();
+      repeat (2) @(negedge clk);
+      cycle += 2;
+      rst_n = 1'b1;
+      first_after_reset++;
+      // Drive every input in the first cycle after reset
+      rb_release_valid = 1'b1;
+      rb_release_class = 3'($urandom);
+      rc_nak_req       = 1'b1;
+      pk_fields_take   = 1'b1;
+    end else begin
+      rb_release_valid = release_pct > 0 && ($urandom % 100) < release_pct;
+      do rb_release_class = 3'($urandom); while (!release_mask[rb_release_class]);
+      rc_nak_req = ($urandom % 1000) < nak_pct;
+      if (take_off) pk_fields_take = 1'b0;
+      else if (take_wait > 0) begin
+        take_wait--;
+        pk_fields_take = 1'b0;
+      end else begin
+        pk_fields_take = 1'b1;
+        take_wait = take_min + $urandom % (take_max - take_min + 1);
+      end
+    end
+    lk_flush  = flush_now;
+    flush_now = 1'b0;
+    if (($urandom % 1000) < init_pct) want_state = (want_state == LK_ACTIVE) ? LK_INIT : LK_ACTIVE;
+    lk_state = want_state;
+    lk_cfg_credit_limit = want_limit;
+    lk_cfg_coal_bound = want_bound;
+    lk_cfg_refresh = want_refresh;
+    if (($urandom % 100) < ack_pct) rc_ack_local = rc_ack_local + 10'd1;
+
+    // Packer: new cells only against available credit
+    pk_sent_valid = 1'b0;
+    if (($urandom % 100) < send_pct) begin
+      int c;
+      c = $urandom % CLASSES;
+      if (avail_of(c) > 0) begin
+        pk_sent_valid = 1'b1;
+        pk_sent_class = c[2:0];
+        pk_sent_cells = 3'(1 + $urandom % ((avail_of(c) < 4) ? avail_of(c) : 4));
+      end
+    end
+
+    // Far end: return credit for cells it has been sent
+    rc_cred_valid = ($urandom % 100) < cred_pct;
+    if (rc_cred_valid) begin
+      for (int e = 0; e < 2; e++) begin
+        int c;
+        int gap;
+        c   = $urandom % CLASSES;
+        gap = mod(m_ledger_sent[c] - far_total[c]);
+        if (gap > 0) far_total[c] = mod(far_total[c] + 1 + $urandom % gap);
+        rc_cred_field[16*e+:16] = {($urandom % 10) != 0, c[2:0], far_total[c][11:0]};
+      end
+    end
+
+    if (rst_n) begin
+      check_outputs();
+      if (pk_fields_take) begin
+        takes++;
+        for (int c = 0; c < CLASSES; c++) since_sent[c]++;
+        since_sent[co_cred0[14:12]] = 0;
+        since_sent[co_cred1[14:12]] = 0;
+        for (int c = 0; c < CLASSES; c++)
+        if (since_sent[c] >= 8) fail($sformatf("class %0d not sent in eight takes", c));
+      end
+      for (int c = 0; c < CLASSES; c++) if (avail_of(c) == 0 && limit_of(c) != 0) clamped++;
+      model_step();
+      if (lk_flush) for (int c = 0; c < CLASSES; c++) far_total[c] = 0;
+    end
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic stimulus(int rel, logic [7:0] mask, int tmin, int tmax, int nak, int ack, int send,
+                          int cred, int init);
+    release_pct  = rel;
+    release_mask = mask;
+    take_min     = tmin;
+    take_max     = tmax;
+    take_off     = 1'b0;
+    nak_pct      = nak;
+    ack_pct      = ack;
+    send_pct     = send;
+    cred_pct     = cred;
+    init_pct     = init;
+  endtask
+
+  task automatic quiet();
+    stimulus(0, 8'hFF, 4, 4, 0, 0, 0, 0, 0);
+    take_off   = 1'b1;
+    want_state = LK_ACTIVE;
+  endtask
+
+  task automatic begin_case(string name);
+    case_errors = errors;
+    $display("[cycle %0d] %s", cycle, name);
+  endtask
+
+  task automatic end_case(string name);
+    if (errors == case_errors) begin
+      passed++;
+      $display("[cycle %0d]   PASS %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[cycle %0d]   FAIL %s", cycle, name);
+    end
+  endtask
+
+  // Wait for a take with every total sent and the ack sent
+  task automatic settle();
+    quiet();
+    take_off  = 1'b0;
+    take_min  = 3;
+    take_max  = 3;
+    take_wait = 0;
+    run(40);
+    quiet();
+    run(2);
+  endtask
+
+  initial begin
+    int seed_value;
+    int t0;
+    int seen;
+    int value5;
+    int found;
+
+    if ($value$plusargs("seed=%d", seed_value)) void'($urandom(seed_value));
+    for (int c = 0; c < CLASSES; c++) want_limit[c*11+:11] = 11'd128;
+    model_reset();
+    stimulus(50, 8'hFF, 3, 12, 5, 20, 40, 20, 0);
+
+    begin_case("inputs in the first cycle after reset");
+    repeat (3) @(negedge clk);
+    reset_now = 1'b1;
+    run(300);
+    if (first_after_reset != 1) fail("reset not applied");
+    end_case("inputs in the first cycle after reset");
+
+    begin_case("random traffic against the model");
+    stimulus(50, 8'hFF, 3, 12, 5, 20, 40, 30, 2);
+    run(8000);
+    end_case("random traffic against the model");
+
+    begin_case("rotation over many takes");
+    stimulus(90, 8'h0F, 3, 3, 0, 10, 30, 30, 0);
+    run(4000);
+    $display("  %0d takes so far", takes);
+    end_case("rotation over many takes");
+
+    begin_case("starved class whose only update is lost");
+    settle();
+    // Classes 0 to 3 keep changing while class 5 changes once
+    stimulus(100, 8'h0F, 3, 3, 0, 0, 0, 0, 0);
+    take_off = 1'b1;
+    run(5);
+    release_mask = 8'h20;
+    run(1);
+    value5 = m_total[5];
+    release_mask = 8'h0F;
+    // Drop the take that carries class 5
+    take_off = 1'b0;
+    found = 0;
+    seen = 0;
+    for (int i = 0; i < 400 && seen == 0; i++) begin
+      step();
+      if (pk_fields_take && (co_cred0[14:12] == 3'd5 || co_cred1[14:12] == 3'd5)) begin
+        if (found == 0) begin
+          found = takes;
+          $display("  class 5 total %0d lost at take %0d", value5, takes);
+        end else if (int'(co_cred0[11:0]) == value5 && co_cred0[14:12] == 3'd5 ||
+                     int'(co_cred1[11:0]) == value5 && co_cred1[14:12] == 3'd5) begin
+          seen = takes;
+        end
+      end
+    end
+    if (seen == 0) fail("class 5 total never sent again");
+    else if (seen - found > 8) fail($sformatf("class 5 sent again after %0d takes", seen - found));
+    else $display("  class 5 total sent again %0d takes later", seen - found);
+    end_case("starved class whose only update is lost");
+
+    begin_case("coalescing bound and refresh timing");
+    for (int b = 0; b < 4; b++) begin
+      settle();
+      want_bound   = 16'(b * 7);
+      want_refresh = 16'hFFFF;
+      release_mask = 8'h01;
+      release_pct  = 100;
+      run(1);
+      t0 = cycle;
+      release_pct = 0;
+      while (!co_ctrl_req && cycle - t0 < 200) run(1);
+      $display("  bound %0d: request %0d cycles after the release", want_bound, cycle - t0);
+      if (cycle - t0 != want_bound + 1) fail("coalescing request at the wrong cycle");
+      pk_fields_take = 1'b0;
+    end
+    for (int r = 1; r < 4; r++) begin
+      settle();
+      want_bound = 16'hFFFF;
+      want_refresh = 16'(r * 20);
+      take_off = 1'b0;
+      take_min = 1000;
+      take_max = 1000;
+      take_wait = 0;
+      run(1);
+      t0 = cycle;
+      while (!co_ctrl_req && cycle - t0 < 200) run(1);
+      $display("  refresh %0d: request %0d cycles after the take", want_refresh, cycle - t0);
+      if (cycle - t0 != want_refresh + 1) fail("refresh request at the wrong cycle");
+    end
+    want_bound   = 16'd8;
+    want_refresh = 16'd64;
+    end_case("coalescing bound and refresh timing");
+
+    begin_case("NAK handling");
+    for (int i = 0; i < 20; i++) begin
+      quiet();
+      nak_pct = 1000;
+      run(1);
+      nak_pct = 0;
+      run(1);
+      if (!co_nak || !co_ctrl_req) fail("NAK not pending at once");
+      run($urandom % 20);
+      if (!co_nak) fail("NAK cleared without a take");
+      take_off  = 1'b0;
+      take_min  = 50;
+      take_max  = 50;
+      take_wait = 0;
+      run(2);
+      if (co_nak) fail("NAK kept after a take");
+    end
+    stimulus(50, 8'hFF, 3, 12, 50, 20, 40, 30, 2);
+    run(2000);
+    end_case("NAK handling");
+
+    begin_case("ledger bounds and clamping");
+    stimulus(50, 8'hFF, 3, 12, 5, 20, 90, 10, 0);
+    run(2000);
+    // Lower the limit below what is outstanding, then restore it
+    for (int c = 0; c < CLASSES; c++) want_limit[c*11+:11] = 11'(c * 3);
+    clamped = 0;
+    run(500);
+    if (clamped == 0) fail("credit never clamped at zero");
+    for (int c = 0; c < CLASSES; c++) want_limit[c*11+:11] = 11'd1024;
+    flush_now = 1'b1;
+    run(1500);
+    end_case("ledger bounds and clamping");
+
+    begin_case("flush under traffic");
+    for (int c = 0; c < CLASSES; c++) want_limit[c*11+:11] = 11'(1 + $urandom % 1024);
+    flush_now = 1'b1;
+    stimulus(60, 8'hFF, 3, 12, 5, 20, 60, 30, 2);
+    for (int i = 0; i < 20; i++) begin
+      run(50 + $urandom % 200);
+      flush_now = 1'b1;
+    end
+    run(200);
+    end_case("flush under traffic");
+
+    begin_case("reset in mid-traffic");
+    for (int i = 0; i < 5; i++) begin
+      run(100 + $urandom % 300);
+      reset_now = 1'b1;
+    end
+    run(300);
+    if (first_after_reset != 6) fail("reset count wrong");
+    end_case("reset in mid-traffic");
+
+    $display("%0d takes", takes);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("coal unit test FAIL");
+    else $display("coal unit test PASS");
+    $finish;
+  end
+
+endmodule

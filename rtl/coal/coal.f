@@ -1,0 +1,1 @@
+rtl/coal/pal_coal.v

@@ -1,0 +1,255 @@
+// Credit and ack coalescer
+
+module pal_coal (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [ 9:0] rc_ack_local,
+    input  wire        rc_nak_req,
+    input  wire        rc_cred_valid,
+    input  wire [31:0] rc_cred_field,
+    input  wire        rb_release_valid,
+    input  wire [ 2:0] rb_release_class,
+    input  wire        pk_sent_valid,
+    input  wire [ 2:0] pk_sent_class,
+    input  wire [ 2:0] pk_sent_cells,
+    input  wire        pk_fields_take,
+    input  wire [ 2:0] lk_state,
+    input  wire        lk_flush,
+    input  wire [87:0] lk_cfg_credit_limit,
+    input  wire [15:0] lk_cfg_coal_bound,
+    input  wire [15:0] lk_cfg_refresh,
+    output reg  [ 9:0] co_ack_seq,
+    output reg         co_nak,
+    output reg  [15:0] co_cred0,
+    output reg  [15:0] co_cred1,
+    output reg         co_ctrl_req,
+    output reg  [95:0] co_credit_avail,
+    output wire [95:0] co_ledger_sent,
+    output wire [95:0] co_ledger_rcvd
+);
+
+  `include "pal_params.vh"
+  `include "pal_flit.vh"
+
+  localparam TW = PAL_TOTAL_W;
+  localparam NC = PAL_CLASSES;
+  localparam [PAL_SEQ_W-1:0] NO_ACK = {PAL_SEQ_W{1'b1}};
+  localparam [PAL_TIMER_W-1:0] TIMER_MAX = {PAL_TIMER_W{1'b1}};
+
+  // Released totals and the last value sent of each
+  reg     [      NC*TW-1:0] total;
+  reg     [      NC*TW-1:0] sent;
+  reg     [         NC-1:0] pending;
+
+  // older[j*NC+i] is set when class j became pending before class i
+  reg     [      NC*NC-1:0] older;
+  reg     [PAL_CLASS_W-1:0] rotate;
+
+  reg     [  PAL_SEQ_W-1:0] ack_sent;
+  reg     [PAL_TIMER_W-1:0] coal_count;
+  reg     [PAL_TIMER_W-1:0] refresh_count;
+
+  // Far-end ledger
+  reg     [      NC*TW-1:0] ledger_sent;
+  reg     [      NC*TW-1:0] ledger_rcvd;
+
+  reg     [      NC*TW-1:0] total_next;
+  reg     [      NC*TW-1:0] sent_next;
+  reg     [         NC-1:0] pending_next;
+  reg     [         NC-1:0] newly;
+  reg     [      NC*NC-1:0] older_next;
+  reg     [         NC-1:0] oldest;
+  wire    [PAL_CLASS_W-1:0] oldest_class;
+  wire                      oldest_found;
+  wire    [PAL_CLASS_W-1:0] rotate_next;
+  wire    [PAL_CLASS_W-1:0] rotate_after;
+  wire    [PAL_CLASS_W-1:0] cred1_class;
+
+  wire    [PAL_CLASS_W-1:0] take0_class;
+  wire    [         TW-1:0] take0_total;
+  wire    [PAL_CLASS_W-1:0] take1_class;
+  wire    [         TW-1:0] take1_total;
+
+  wire                      entry0_valid;
+  wire    [PAL_CLASS_W-1:0] entry0_class;
+  wire    [         TW-1:0] entry0_total;
+  wire                      entry1_valid;
+  wire    [PAL_CLASS_W-1:0] entry1_class;
+  wire    [         TW-1:0] entry1_total;
+
+  wire                      active;
+  wire                      news;
+  wire                      news_next;
+  wire    [  PAL_SEQ_W-1:0] ack_sent_next;
+  wire                      nak_next;
+  wire    [PAL_TIMER_W-1:0] coal_count_next;
+  wire    [PAL_TIMER_W-1:0] refresh_count_next;
+  reg     [      NC*TW-1:0] ledger_sent_next;
+  reg     [      NC*TW-1:0] ledger_rcvd_next;
+  reg     [      NC*TW-1:0] avail_next;
+  reg     [         TW-1:0] outstanding;
+  reg     [           TW:0] headroom;
+
+  integer                   c;
+  integer                   j;
+
+  assign take0_class  = co_cred0[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+  assign take0_total  = co_cred0[PAL_CRED_TOTAL_LSB+:TW];
+  assign take1_class  = co_cred1[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+  assign take1_total  = co_cred1[PAL_CRED_TOTAL_LSB+:TW];
+
+  assign entry0_valid = rc_cred_valid & rc_cred_field[PAL_CRED_VALID_BIT];
+  assign entry0_class = rc_cred_field[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+  assign entry0_total = rc_cred_field[PAL_CRED_TOTAL_LSB+:TW];
+  assign entry1_valid = rc_cred_valid & rc_cred_field[PAL_CRED_ENTRY_W+PAL_CRED_VALID_BIT];
+  assign entry1_class = rc_cred_field[PAL_CRED_ENTRY_W+PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+  assign entry1_total = rc_cred_field[PAL_CRED_ENTRY_W+PAL_CRED_TOTAL_LSB+:TW];
+
+  // Count releases and record what each take carried
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      if (lk_flush) begin
+        total_next[c*TW+:TW] = {TW{1'b0}};
+        sent_next[c*TW+:TW]  = {TW{1'b0}};
+      end else begin
+        total_next[c*TW+:TW] = total[c*TW+:TW] +
+            {{(TW - 1) {1'b0}}, rb_release_valid && rb_release_class == c[PAL_CLASS_W-1:0]};
+        if (pk_fields_take && take1_class == c[PAL_CLASS_W-1:0]) sent_next[c*TW+:TW] = take1_total;
+        else if (pk_fields_take && take0_class == c[PAL_CLASS_W-1:0])
+          sent_next[c*TW+:TW] = take0_total;
+        else sent_next[c*TW+:TW] = sent[c*TW+:TW];
+      end
+      pending_next[c] = total_next[c*TW+:TW] != sent_next[c*TW+:TW];
+      newly[c] = pending_next[c] & ~pending[c];
+    end
+  end
+
+  // Age order: a class that becomes pending is younger than every other
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      for (j = 0; j < NC; j = j + 1) begin
+        if (j == c) older_next[j*NC+c] = 1'b0;
+        else if (newly[c] && newly[j]) older_next[j*NC+c] = (j < c);
+        else if (newly[c]) older_next[j*NC+c] = 1'b1;
+        else if (newly[j]) older_next[j*NC+c] = 1'b0;
+        else older_next[j*NC+c] = older[j*NC+c];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      oldest[c] = pending_next[c];
+      for (j = 0; j < NC; j = j + 1) begin
+        if (pending_next[j] && older_next[j*NC+c]) oldest[c] = 1'b0;
+      end
+    end
+  end
+
+  pal_ffs #(
+      .N(NC),
+      .W(PAL_CLASS_W)
+  ) u_oldest (
+      .in   (oldest),
+      .found(oldest_found),
+      .index(oldest_class)
+  );
+
+  // Rotation for the first entry
+  assign rotate_next = pk_fields_take ? rotate + 1'b1 : rotate;
+  assign rotate_after = rotate_next + 1'b1;
+  assign cred1_class = oldest_found ? oldest_class : rotate_after;
+
+  // Ack, NAK and the control flit timers
+  assign active = lk_state == PAL_LK_ACTIVE;
+  assign ack_sent_next = lk_flush ? NO_ACK : (pk_fields_take ? co_ack_seq : ack_sent);
+  assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~pk_fields_take));
+  assign news = (co_ack_seq != ack_sent) | (|pending);
+  assign news_next = (rc_ack_local != ack_sent_next) | (|pending_next);
+
+  assign coal_count_next = (pk_fields_take || lk_flush || !news) ? {PAL_TIMER_W{1'b0}} :
+      (coal_count == TIMER_MAX) ? coal_count : coal_count + 1'b1;
+  assign refresh_count_next = (pk_fields_take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
+      (refresh_count == TIMER_MAX) ? refresh_count : refresh_count + 1'b1;
+
+  // Far-end ledger and available credit
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      if (lk_flush) begin
+        ledger_sent_next[c*TW+:TW] = {TW{1'b0}};
+        ledger_rcvd_next[c*TW+:TW] = {TW{1'b0}};
+      end else begin
+        ledger_sent_next[c*TW+:TW] = ledger_sent[c*TW+:TW] +
+            ((pk_sent_valid && pk_sent_class == c[PAL_CLASS_W-1:0]) ?
+             {{(TW - 3) {1'b0}}, pk_sent_cells} : {TW{1'b0}});
+        if (entry1_valid && entry1_class == c[PAL_CLASS_W-1:0])
+          ledger_rcvd_next[c*TW+:TW] = entry1_total;
+        else if (entry0_valid && entry0_class == c[PAL_CLASS_W-1:0])
+          ledger_rcvd_next[c*TW+:TW] = entry0_total;
+        else ledger_rcvd_next[c*TW+:TW] = ledger_rcvd[c*TW+:TW];
+      end
+      outstanding = ledger_sent_next[c*TW+:TW] - ledger_rcvd_next[c*TW+:TW];
+      headroom = {2'b00, lk_cfg_credit_limit[c*PAL_ALLOC_W+:PAL_ALLOC_W]} - {1'b0, outstanding};
+      avail_next[c*TW+:TW] = headroom[TW] ? {TW{1'b0}} : headroom[TW-1:0];
+    end
+  end
+
+  // Coalescer state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total         <= {(NC * TW) {1'b0}};
+      sent          <= {(NC * TW) {1'b0}};
+      pending       <= {NC{1'b0}};
+      older         <= {(NC * NC) {1'b0}};
+      rotate        <= {PAL_CLASS_W{1'b0}};
+      ack_sent      <= NO_ACK;
+      coal_count    <= {PAL_TIMER_W{1'b0}};
+      refresh_count <= {PAL_TIMER_W{1'b0}};
+    end else begin
+      total         <= total_next;
+      sent          <= sent_next;
+      pending       <= pending_next;
+      older         <= older_next;
+      rotate        <= rotate_next;
+      ack_sent      <= ack_sent_next;
+      coal_count    <= coal_count_next;
+      refresh_count <= refresh_count_next;
+    end
+  end
+
+  // Fields for the next flit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      co_ack_seq  <= NO_ACK;
+      co_nak      <= 1'b0;
+      co_cred0    <= {1'b1, 3'd0, {TW{1'b0}}};
+      co_cred1    <= {1'b1, 3'd1, {TW{1'b0}}};
+      co_ctrl_req <= 1'b0;
+    end else begin
+      co_ack_seq <= rc_ack_local;
+      co_nak <= nak_next;
+      co_cred0 <= {1'b1, rotate_next, total_next[rotate_next*TW+:TW]};
+      co_cred1 <= {1'b1, cred1_class, total_next[cred1_class*TW+:TW]};
+      co_ctrl_req <= active & ~lk_flush & (nak_next |
+          (news_next & (coal_count_next >= lk_cfg_coal_bound)) |
+          (refresh_count_next >= lk_cfg_refresh));
+    end
+  end
+
+  // Ledger state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ledger_sent     <= {(NC * TW) {1'b0}};
+      ledger_rcvd     <= {(NC * TW) {1'b0}};
+      co_credit_avail <= {(NC * TW) {1'b0}};
+    end else begin
+      ledger_sent     <= ledger_sent_next;
+      ledger_rcvd     <= ledger_rcvd_next;
+      co_credit_avail <= avail_next;
+    end
+  end
+
+  assign co_ledger_sent = ledger_sent;
+  assign co_ledger_rcvd = ledger_rcvd;
+
+endmodule
