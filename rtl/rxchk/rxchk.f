@@ -1,0 +1,3 @@
+rtl/rxchk/pal_rxchk_beat.v
+rtl/rxchk/pal_rxchk_check.v
+rtl/rxchk/pal_rxchk.v
