@@ -5,16 +5,16 @@ module pal_fifo_chk #(
     parameter DEPTH  = 4,
     parameter ADDR_W = 2
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              clear,
-    input logic              in_valid,
-    input logic              in_ready,
-    input logic [ WIDTH-1:0] in_data,
-    input logic              out_valid,
-    input logic              out_ready,
-    input logic [ WIDTH-1:0] out_data,
-    input logic [ADDR_W:0]   count
+    input logic             clk,
+    input logic             rst_n,
+    input logic             clear,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic [ ADDR_W:0] count
 );
 
   wire push = in_valid && in_ready;
@@ -35,8 +35,13 @@ module pal_fifo_chk #(
 
   // Count follows the handshakes
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear |=> count == $past(count) + $past(push) - $past(pop))
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> count == $past(
+      count
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ))
   else $error("pal_fifo: count stepped wrongly");
 
   a_clear_empties :
@@ -46,11 +51,15 @@ module pal_fifo_chk #(
   // Head holds while stalled
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready && !clear |=> out_valid && $stable(out_data))
+      out_valid && !out_ready && !clear |=> out_valid && $stable(
+      out_data
+  ))
   else $error("pal_fifo: head changed while stalled");
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> in_ready == (count != DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> in_ready == (count != DEPTH))
   else $error("pal_fifo: in_ready disagrees with room");
 
   // Nothing is accepted in reset

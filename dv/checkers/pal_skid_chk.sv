@@ -38,7 +38,9 @@ module pal_skid_chk #(
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data))
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ))
   else $error("pal_skid: output changed while stalled");
 
   a_ready_when_empty :

@@ -75,12 +75,24 @@ module pal_fifo #(
     if (push) mem[wr_ptr] <= in_data;
   end
 
+  // Select the entry after the head by compare, so a depth that is not a
+  // power of two never reads past the array
+  reg     [WIDTH-1:0] next_head;
+  integer             k;
+
+  always @(*) begin
+    next_head = mem[0];
+    for (k = 1; k < DEPTH; k = k + 1) begin
+      if (rd_ptr_inc == k[ADDR_W-1:0]) next_head = mem[k];
+    end
+  end
+
   // Keep the head in a register. After a pop the next entry comes from the
   // array, or straight from the input when the array held only the head.
   always @(posedge clk) begin
     if (pop) begin
       if (count == ONE) out_data <= in_data;
-      else out_data <= mem[rd_ptr_inc];
+      else out_data <= next_head;
     end else if (!out_valid) begin
       out_data <= in_data;
     end

@@ -4,8 +4,8 @@ module tb;
 
   logic clk = 0;
   logic rst_n = 1;
-  int passed = 0;
-  int failed = 0;
+  int   passed = 0;
+  int   failed = 0;
 
   always #5 clk = ~clk;
 
@@ -18,8 +18,26 @@ module tb;
   wire grant_valid5;
   wire grant_valid8;
 
-  pal_rr_arb #(.N(5)) u_arb5 (.clk(clk), .rst_n(rst_n), .req(req5), .advance(advance5), .grant(grant5), .grant_valid(grant_valid5));
-  pal_rr_arb #(.N(8)) u_arb8 (.clk(clk), .rst_n(rst_n), .req(req8), .advance(advance8), .grant(grant8), .grant_valid(grant_valid8));
+  pal_rr_arb #(
+      .N(5)
+  ) u_arb5 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req5),
+      .advance(advance5),
+      .grant(grant5),
+      .grant_valid(grant_valid5)
+  );
+  pal_rr_arb #(
+      .N(8)
+  ) u_arb8 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(req8),
+      .advance(advance8),
+      .grant(grant8),
+      .grant_valid(grant_valid8)
+  );
 
   // Model: first request after the last granted index, wrapping
   int last5 = 4;
@@ -36,8 +54,8 @@ module tb;
     return -1;
   endfunction
 
-  task automatic check_one(input int n, input int last, input logic [7:0] req, input logic [7:0] grant,
-                           input logic grant_valid);
+  task automatic check_one(input int n, input int last, input logic [7:0] req,
+                           input logic [7:0] grant, input logic grant_valid);
     int want;
     want = expected(n, last, req);
     if (grant_valid !== (want >= 0)) begin
@@ -45,7 +63,8 @@ module tb;
       $error("arb%0d: grant_valid %b for requests %b", n, grant_valid, req);
     end else if (want >= 0 && grant !== (8'd1 << want)) begin
       failed++;
-      $error("arb%0d: grant %b, expected index %0d (last %0d, requests %b)", n, grant, want, last, req);
+      $error("arb%0d: grant %b, expected index %0d (last %0d, requests %b)", n, grant, want, last,
+             req);
     end else if (want < 0 && grant !== 0) begin
       failed++;
       $error("arb%0d: grant %b with no request", n, grant);

@@ -17,25 +17,101 @@ module tb;
   logic [2047:0] data;
   wire [31:0] out_64, out_56, out_128, out_120, out_4, out_240, out_32;
 
-  pal_crc32_slice #(.BYTES(64)) u_s64 (.crc_in(crc_in), .data(data[8*64-1:0]), .crc_out(out_64));
-  pal_crc32_slice #(.BYTES(56)) u_s56 (.crc_in(crc_in), .data(data[8*56-1:0]), .crc_out(out_56));
-  pal_crc32_slice #(.BYTES(128)) u_s128 (.crc_in(crc_in), .data(data[8*128-1:0]), .crc_out(out_128));
-  pal_crc32_slice #(.BYTES(120)) u_s120 (.crc_in(crc_in), .data(data[8*120-1:0]), .crc_out(out_120));
-  pal_crc32_slice #(.BYTES(4)) u_s4 (.crc_in(crc_in), .data(data[8*4-1:0]), .crc_out(out_4));
-  pal_crc32_slice #(.BYTES(240)) u_s240 (.crc_in(crc_in), .data(data[8*240-1:0]), .crc_out(out_240));
-  pal_crc32_slice #(.BYTES(32)) u_s32 (.crc_in(crc_in), .data(data[8*32-1:0]), .crc_out(out_32));
+  pal_crc32_slice #(
+      .BYTES(64)
+  ) u_s64 (
+      .crc_in(crc_in),
+      .data(data[8*64-1:0]),
+      .crc_out(out_64)
+  );
+  pal_crc32_slice #(
+      .BYTES(56)
+  ) u_s56 (
+      .crc_in(crc_in),
+      .data(data[8*56-1:0]),
+      .crc_out(out_56)
+  );
+  pal_crc32_slice #(
+      .BYTES(128)
+  ) u_s128 (
+      .crc_in(crc_in),
+      .data(data[8*128-1:0]),
+      .crc_out(out_128)
+  );
+  pal_crc32_slice #(
+      .BYTES(120)
+  ) u_s120 (
+      .crc_in(crc_in),
+      .data(data[8*120-1:0]),
+      .crc_out(out_120)
+  );
+  pal_crc32_slice #(
+      .BYTES(4)
+  ) u_s4 (
+      .crc_in(crc_in),
+      .data(data[8*4-1:0]),
+      .crc_out(out_4)
+  );
+  pal_crc32_slice #(
+      .BYTES(240)
+  ) u_s240 (
+      .crc_in(crc_in),
+      .data(data[8*240-1:0]),
+      .crc_out(out_240)
+  );
+  pal_crc32_slice #(
+      .BYTES(32)
+  ) u_s32 (
+      .crc_in(crc_in),
+      .data(data[8*32-1:0]),
+      .crc_out(out_32)
+  );
 
   // Per-beat combine of a 256-byte flit
   logic [2047:0] flit;
   wire [31:0] beat0_crc, beat1_crc, beat2_crc, beat3_crc;
   wire [31:0] beat0_shifted, beat2_shifted;
 
-  pal_crc32_slice #(.BYTES(64)) u_b0 (.crc_in(32'hFFFFFFFF), .data(flit[0+:512]), .crc_out(beat0_crc));
-  pal_crc32_slice #(.BYTES(64)) u_b1 (.crc_in(32'h0), .data(flit[512+:512]), .crc_out(beat1_crc));
-  pal_crc32_slice #(.BYTES(64)) u_b2 (.crc_in(32'hFFFFFFFF), .data(flit[1024+:512]), .crc_out(beat2_crc));
-  pal_crc32_slice #(.BYTES(56)) u_b3 (.crc_in(32'h0), .data(flit[1536+:448]), .crc_out(beat3_crc));
-  pal_crc32_shift #(.BYTES(64)) u_sh0 (.crc_in(beat0_crc), .crc_out(beat0_shifted));
-  pal_crc32_shift #(.BYTES(56)) u_sh2 (.crc_in(beat2_crc), .crc_out(beat2_shifted));
+  pal_crc32_slice #(
+      .BYTES(64)
+  ) u_b0 (
+      .crc_in(32'hFFFFFFFF),
+      .data(flit[0+:512]),
+      .crc_out(beat0_crc)
+  );
+  pal_crc32_slice #(
+      .BYTES(64)
+  ) u_b1 (
+      .crc_in(32'h0),
+      .data(flit[512+:512]),
+      .crc_out(beat1_crc)
+  );
+  pal_crc32_slice #(
+      .BYTES(64)
+  ) u_b2 (
+      .crc_in(32'hFFFFFFFF),
+      .data(flit[1024+:512]),
+      .crc_out(beat2_crc)
+  );
+  pal_crc32_slice #(
+      .BYTES(56)
+  ) u_b3 (
+      .crc_in(32'h0),
+      .data(flit[1536+:448]),
+      .crc_out(beat3_crc)
+  );
+  pal_crc32_shift #(
+      .BYTES(64)
+  ) u_sh0 (
+      .crc_in (beat0_crc),
+      .crc_out(beat0_shifted)
+  );
+  pal_crc32_shift #(
+      .BYTES(56)
+  ) u_sh2 (
+      .crc_in (beat2_crc),
+      .crc_out(beat2_shifted)
+  );
 
   wire [31:0] crc0 = ~(beat0_shifted ^ beat1_crc);
   wire [31:0] crc1 = ~(beat2_shifted ^ beat3_crc);
@@ -103,9 +179,9 @@ module tb;
       data = low;
       crc_in = 32'hFFFFFFFF;
       #1;
-      part = out_64;
-      high = random_bytes();
-      data = high;
+      part   = out_64;
+      high   = random_bytes();
+      data   = high;
       crc_in = part;
       #1;
       check("chain 64+120", ~out_120, zlib_of((high[8*120-1:0] << 512) | low[511:0], 184));

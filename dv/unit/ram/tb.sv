@@ -19,8 +19,17 @@ module ram_sp_case #(
   logic [WIDTH-1:0] wdata = '0;
   wire [WIDTH-1:0] rdata;
 
-  pal_ram_sp #(.DEPTH(DEPTH), .WIDTH(WIDTH), .ADDR_W(ADDR_W)) u_ram (
-      .clk(clk), .ce(ce), .we(we), .addr(addr), .wdata(wdata), .rdata(rdata)
+  pal_ram_sp #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk(clk),
+      .ce(ce),
+      .we(we),
+      .addr(addr),
+      .wdata(wdata),
+      .rdata(rdata)
   );
 
   logic [WIDTH-1:0] model[int];
@@ -40,7 +49,7 @@ module ram_sp_case #(
   endfunction
 
   initial begin
-    done = 0;
+    done   = 0;
     passed = 0;
     failed = 0;
     @(posedge clk);
@@ -89,8 +98,18 @@ module ram_1r1w_case #(
   logic [WIDTH-1:0] wdata = '0;
   wire [WIDTH-1:0] rdata;
 
-  pal_ram_1r1w #(.DEPTH(DEPTH), .WIDTH(WIDTH), .ADDR_W(ADDR_W)) u_ram (
-      .clk(clk), .ren(ren), .raddr(raddr), .rdata(rdata), .wen(wen), .waddr(waddr), .wdata(wdata)
+  pal_ram_1r1w #(
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk  (clk),
+      .ren  (ren),
+      .raddr(raddr),
+      .rdata(rdata),
+      .wen  (wen),
+      .waddr(waddr),
+      .wdata(wdata)
   );
 
   logic [WIDTH-1:0] model[int];
@@ -110,14 +129,14 @@ module ram_1r1w_case #(
   endfunction
 
   initial begin
-    done = 0;
+    done   = 0;
     passed = 0;
     failed = 0;
     @(posedge clk);
     for (int n = 0; n < CYCLES; n++) begin
       #1;
-      ren = $urandom_range(0, 3) != 0;
-      wen = $urandom_range(0, 3) != 0;
+      ren   = $urandom_range(0, 3) != 0;
+      wen   = $urandom_range(0, 3) != 0;
       waddr = random_addr();
       raddr = $urandom_range(0, 2) == 0 ? waddr : random_addr();
       wdata = random_word();
@@ -130,13 +149,15 @@ module ram_1r1w_case #(
       if (want_known) begin
         if (rdata !== want) begin
           failed++;
-          $error("ram_1r1w %0dx%0d: rdata %h at %0d, expected %h", DEPTH, WIDTH, rdata, raddr, want);
+          $error("ram_1r1w %0dx%0d: rdata %h at %0d, expected %h", DEPTH, WIDTH, rdata, raddr,
+                 want);
         end else passed++;
       end
     end
     if (same_cycle < 50) begin
       failed++;
-      $error("ram_1r1w %0dx%0d: only %0d same-address read and write cycles", DEPTH, WIDTH, same_cycle);
+      $error("ram_1r1w %0dx%0d: only %0d same-address read and write cycles", DEPTH, WIDTH,
+             same_cycle);
     end
     done = 1;
   end
@@ -149,19 +170,91 @@ module tb;
   always #5 clk = ~clk;
 
   localparam int CASES = 8;
-  logic done [CASES];
-  int passed [CASES];
-  int failed [CASES];
+  logic done  [CASES];
+  int   passed[CASES];
+  int   failed[CASES];
 
   // Macro and flop sizes of each wrapper
-  ram_sp_case #(.DEPTH(256), .WIDTH(512), .ADDR_W(8)) u_sp_macro_wide (.clk(clk), .done(done[0]), .passed(passed[0]), .failed(failed[0]));
-  ram_sp_case #(.DEPTH(512), .WIDTH(256), .ADDR_W(9)) u_sp_macro_deep (.clk(clk), .done(done[1]), .passed(passed[1]), .failed(failed[1]));
-  ram_sp_case #(.DEPTH(64), .WIDTH(64), .ADDR_W(6)) u_sp_flop (.clk(clk), .done(done[2]), .passed(passed[2]), .failed(failed[2]));
-  ram_1r1w_case #(.DEPTH(2048), .WIDTH(12), .ADDR_W(11)) u_1r1w_packed (.clk(clk), .done(done[3]), .passed(passed[3]), .failed(failed[3]));
-  ram_1r1w_case #(.DEPTH(128), .WIDTH(80), .ADDR_W(7)) u_1r1w_wide (.clk(clk), .done(done[4]), .passed(passed[4]), .failed(failed[4]));
-  ram_1r1w_case #(.DEPTH(256), .WIDTH(64), .ADDR_W(8)) u_1r1w_deep (.clk(clk), .done(done[5]), .passed(passed[5]), .failed(failed[5]));
-  ram_1r1w_case #(.DEPTH(64), .WIDTH(64), .ADDR_W(6)) u_1r1w_flop (.clk(clk), .done(done[6]), .passed(passed[6]), .failed(failed[6]));
-  ram_1r1w_case #(.DEPTH(256), .WIDTH(16), .ADDR_W(8)) u_1r1w_flop16 (.clk(clk), .done(done[7]), .passed(passed[7]), .failed(failed[7]));
+  ram_sp_case #(
+      .DEPTH (256),
+      .WIDTH (512),
+      .ADDR_W(8)
+  ) u_sp_macro_wide (
+      .clk(clk),
+      .done(done[0]),
+      .passed(passed[0]),
+      .failed(failed[0])
+  );
+  ram_sp_case #(
+      .DEPTH (512),
+      .WIDTH (256),
+      .ADDR_W(9)
+  ) u_sp_macro_deep (
+      .clk(clk),
+      .done(done[1]),
+      .passed(passed[1]),
+      .failed(failed[1])
+  );
+  ram_sp_case #(
+      .DEPTH (64),
+      .WIDTH (64),
+      .ADDR_W(6)
+  ) u_sp_flop (
+      .clk(clk),
+      .done(done[2]),
+      .passed(passed[2]),
+      .failed(failed[2])
+  );
+  ram_1r1w_case #(
+      .DEPTH (2048),
+      .WIDTH (12),
+      .ADDR_W(11)
+  ) u_1r1w_packed (
+      .clk(clk),
+      .done(done[3]),
+      .passed(passed[3]),
+      .failed(failed[3])
+  );
+  ram_1r1w_case #(
+      .DEPTH (128),
+      .WIDTH (80),
+      .ADDR_W(7)
+  ) u_1r1w_wide (
+      .clk(clk),
+      .done(done[4]),
+      .passed(passed[4]),
+      .failed(failed[4])
+  );
+  ram_1r1w_case #(
+      .DEPTH (256),
+      .WIDTH (64),
+      .ADDR_W(8)
+  ) u_1r1w_deep (
+      .clk(clk),
+      .done(done[5]),
+      .passed(passed[5]),
+      .failed(failed[5])
+  );
+  ram_1r1w_case #(
+      .DEPTH (64),
+      .WIDTH (64),
+      .ADDR_W(6)
+  ) u_1r1w_flop (
+      .clk(clk),
+      .done(done[6]),
+      .passed(passed[6]),
+      .failed(failed[6])
+  );
+  ram_1r1w_case #(
+      .DEPTH (256),
+      .WIDTH (16),
+      .ADDR_W(8)
+  ) u_1r1w_flop16 (
+      .clk(clk),
+      .done(done[7]),
+      .passed(passed[7]),
+      .failed(failed[7])
+  );
 
   // Name the last macro of each macro-size case and the array of each
   // flop-size case. Elaboration fails if a wrapper took the other build.
@@ -169,19 +262,27 @@ module tb;
   int flop_bits;
 
   initial begin
-    macro_bits = $bits(u_sp_macro_wide.u_ram.g_macro.g_row[0].g_col[1].u_macro.rd_out)
-      + $bits(u_sp_macro_deep.u_ram.g_macro.g_row[1].g_col[0].u_macro.rd_out)
-      + $bits(u_1r1w_packed.u_ram.g_macro.g_deep[3].g_col[0].u_macro.rdata_out)
-      + $bits(u_1r1w_wide.u_ram.g_macro.g_deep[0].g_col[1].u_macro.rdata_out)
-      + $bits(u_1r1w_deep.u_ram.g_macro.g_deep[1].g_col[0].u_macro.rdata_out);
-    flop_bits = $bits(u_sp_flop.u_ram.g_flop.mem) + $bits(u_1r1w_flop.u_ram.g_flop.mem)
-      + $bits(u_1r1w_flop16.u_ram.g_flop.mem);
+    macro_bits = $bits(u_sp_macro_wide.u_ram.g_macro.g_row[0].g_col[1].u_macro.rd_out) +
+        $bits(u_sp_macro_deep.u_ram.g_macro.g_row[1].g_col[0].u_macro.rd_out) +
+        $bits(u_1r1w_packed.u_ram.g_macro.g_deep[3].g_col[0].u_macro.rdata_out) +
+        $bits(u_1r1w_wide.u_ram.g_macro.g_deep[0].g_col[1].u_macro.rdata_out) +
+        $bits(u_1r1w_deep.u_ram.g_macro.g_deep[1].g_col[0].u_macro.rdata_out);
+    flop_bits = $bits(u_sp_flop.u_ram.g_flop.mem) + $bits(u_1r1w_flop.u_ram.g_flop.mem) +
+        $bits(u_1r1w_flop16.u_ram.g_flop.mem);
   end
 
   int total_passed;
   int total_failed;
-  string names[CASES] = '{"sp 256x512", "sp 512x256", "sp 64x64", "1r1w 2048x12", "1r1w 128x80",
-                          "1r1w 256x64", "1r1w 64x64", "1r1w 256x16"};
+  string names[CASES] = '{
+      "sp 256x512",
+      "sp 512x256",
+      "sp 64x64",
+      "1r1w 2048x12",
+      "1r1w 128x80",
+      "1r1w 256x64",
+      "1r1w 64x64",
+      "1r1w 256x16"
+  };
 
   initial begin
     $display("ram: macro builds %0d output bits, flop builds %0d bits", macro_bits, flop_bits);

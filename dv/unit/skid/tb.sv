@@ -6,8 +6,8 @@ module tb;
 
   logic clk = 0;
   logic rst_n = 1;
-  int passed = 0;
-  int failed = 0;
+  int   passed = 0;
+  int   failed = 0;
 
   always #5 clk = ~clk;
 
@@ -18,10 +18,17 @@ module tb;
   logic out_ready;
   logic [WIDTH-1:0] out_data;
 
-  pal_skid #(.WIDTH(WIDTH)) u_skid (
-      .clk(clk), .rst_n(rst_n),
-      .in_valid(in_valid), .in_ready(in_ready), .in_data(in_data),
-      .out_valid(out_valid), .out_ready(out_ready), .out_data(out_data)
+  pal_skid #(
+      .WIDTH(WIDTH)
+  ) u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_data(in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data(out_data)
   );
 
   // Source numbers its words so loss and duplication show as gaps
@@ -59,7 +66,11 @@ module tb;
 
   always @(posedge clk) begin
     #1;
-    in_valid  <= ($urandom_range(0, 99) < in_rate) || (in_valid && !in_ready && $urandom_range(0, 1));
+    in_valid <= ($urandom_range(
+        0, 99
+    ) < in_rate) || (in_valid && !in_ready && $urandom_range(
+        0, 1
+    ));
     out_ready <= ($urandom_range(0, 99) < out_rate);
   end
 
@@ -74,7 +85,7 @@ module tb;
     repeat (3) @(posedge clk);
     #2 rst_n = 1;
     for (int i = 0; i < 5; i++) begin
-      in_rate = rates[i];
+      in_rate  = rates[i];
       out_rate = (rates[i] == 100) ? 100 : $urandom_range(30, 100);
       if (rates[i] == 100) begin
         repeat (5) @(posedge clk);
@@ -87,7 +98,7 @@ module tb;
     end
 
     $display("skid: reset under traffic");
-    in_rate = 60;
+    in_rate  = 60;
     out_rate = 60;
     #2 rst_n = 0;
     @(posedge clk);
@@ -95,7 +106,7 @@ module tb;
       failed++;
       $error("skid: handshake active in reset");
     end
-    next_word = 0;
+    next_word   = 0;
     expect_word = 0;
     #2 rst_n = 1;
     repeat (3000) @(posedge clk);
