@@ -1,0 +1,22 @@
+# Team tools and their options
+
+SIM := poppy
+SYN := gatesyn
+PNR := laypnr
+EQC := eqcheck
+
+# zlib for the DPI model, named without its .so suffix as the simulator wants it
+LIBZ := $(basename $(shell gcc -print-file-name=libz.so))
+
+# Run one testbench: $(1) file list, $(2) top, $(3) seed
+sim_run = $(SIM) sim -f $(1) dv/c/pal_dpi.c -sv_lib $(LIBZ) --top $(2) --seed $(3)
+
+# Read a design as synthesis does and refuse latches, loops, undriven and
+# multiply driven nets: $(1) top, $(2) file list, $(3) macro models
+elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2) $(foreach m,$(3),--ours $(m))
+
+# Findings that fail elab even if the exit code passes
+ELAB_FINDINGS := latch|LINT-00|multiple conflicting drivers|no driver|logic loop
+
+# Versions for the log
+tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) --version; $(EQC) --version
