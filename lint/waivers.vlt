@@ -1,0 +1,13 @@
+`verilator_config
+
+// The include files define the whole flit layout, register map and sizes,
+// and each module uses only part of them.
+lint_off -rule UNUSEDPARAM
+
+// A word narrower than the macro columns leaves pad bits in the read row
+// that are never used.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/pal_ram_1r1w.v" -match "*rd_row_data*"
+
+// Link control takes the receive checker's whole signal set, but a normal
+// flit never moves the link state, so rc_normal_valid is not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/pal_lnk.v" -match "*rc_normal_valid*"
