@@ -1,0 +1,879 @@
+// Link control and register test
+
+module tb;
+
+  localparam int DELAY = 22;
+  localparam logic [2:0] DOWN = 3'd0;
+  localparam logic [2:0] INIT = 3'd1;
+  localparam logic [2:0] ACTIVE = 3'd2;
+  localparam logic [2:0] RETRAIN = 3'd3;
+  localparam logic [2:0] FAILED = 3'd4;
+  localparam logic [2:0] SUB_INIT = 3'd1;
+  localparam logic [2:0] SUB_INIT_ACK = 3'd2;
+
+  logic clk = 0;
+  always #5 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string msg);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $error("%s", msg);
+    end
+  endtask
+
+  // Two bridges' link control, side 0 (A) and side 1 (B)
+  logic        rst_n           [2];
+  logic        psel            [2];
+  logic        penable         [2];
+  logic        pwrite          [2];
+  logic [11:0] paddr           [2];
+  logic [31:0] pwdata          [2];
+  wire  [31:0] prdata          [2];
+  wire         pready          [2];
+  wire         pslverr         [2];
+  wire         irq             [2];
+  logic        link_up         [2];
+  wire         retrain_req     [2];
+  logic        retrain_ack     [2];
+  logic        init_valid      [2];
+  logic [ 2:0] init_subtype    [2];
+  logic [ 9:0] init_tag        [2];
+  logic [ 9:0] init_echo       [2];
+  logic        init_active     [2];
+  logic        rp_retrain_req  [2];
+  logic        rp_unacked      [2];
+  logic        rp_ack_progress [2];
+  logic        rp_flush_busy   [2];
+  logic        ctrl_done       [2];
+  logic        tx_idle         [2];
+  logic [14:0] events          [2];
+  logic [ 2:0] lost_cnt        [2];
+  wire  [ 2:0] state           [2];
+  wire         tx_en           [2];
+  wire         flush           [2];
+  wire         retrain_start   [2];
+  wire         relink          [2];
+  wire         ctrl_req        [2];
+  wire  [ 2:0] ctrl_subtype    [2];
+  wire  [ 9:0] ctrl_tag        [2];
+  wire  [ 9:0] ctrl_echo       [2];
+  wire         ctrl_active     [2];
+  wire  [87:0] cfg_rx_alloc    [2];
+  wire  [87:0] cfg_credit_limit[2];
+
+  for (genvar s = 0; s < 2; s++) begin : side
+    wire [95:0] cfg_min;
+    wire [23:0] cfg_alpha;
+    wire [95:0] cfg_cap;
+    wire [63:0] cfg_quantum;
+    wire [11:0] cfg_be_max;
+    wire [ 6:0] cfg_window;
+    wire [15:0] cfg_replay_timer;
+    wire [ 7:0] cfg_replay_thresh;
+    wire [15:0] cfg_coal_bound;
+    wire [15:0] cfg_refresh;
+
+    pal_lnk u_dut (
+        .clk                 (clk),
+        .rst_n               (rst_n[s]),
+        .psel                (psel[s]),
+        .penable             (penable[s]),
+        .pwrite              (pwrite[s]),
+        .paddr               (paddr[s]),
+        .pwdata              (pwdata[s]),
+        .prdata              (prdata[s]),
+        .pready              (pready[s]),
+        .pslverr             (pslverr[s]),
+        .irq                 (irq[s]),
+        .phy_link_up         (link_up[s]),
+        .phy_retrain_req     (retrain_req[s]),
+        .phy_retrain_ack     (retrain_ack[s]),
+        .rc_init_valid       (init_valid[s]),
+        .rc_init_subtype     (init_subtype[s]),
+        .rc_init_tag         (init_tag[s]),
+        .rc_init_echo        (init_echo[s]),
+        .rc_init_active      (init_active[s]),
+        .rc_normal_valid     (1'b0),
+        .rp_retrain_req      (rp_retrain_req[s]),
+        .rp_unacked          (rp_unacked[s]),
+        .rp_ack_progress     (rp_ack_progress[s]),
+        .rp_flush_busy       (rp_flush_busy[s]),
+        .pk_ctrl_done        (ctrl_done[s]),
+        .pk_tx_idle          (tx_idle[s]),
+        .rc_crc_err          (events[s][0]),
+        .rc_seq_err          (events[s][1]),
+        .rc_hdr_err          (events[s][2]),
+        .rc_dup              (events[s][3]),
+        .pk_nak_sent         (events[s][4]),
+        .rc_nak_rcvd         (events[s][5]),
+        .rp_rewind           (events[s][6]),
+        .rp_timer_replay     (events[s][7]),
+        .pk_flit_sent        (events[s][9]),
+        .rc_flit_rcvd        (events[s][10]),
+        .adm_be_drop         (events[s][11]),
+        .adm_oversize        (events[s][12]),
+        .adm_credit_err      (events[s][13]),
+        .pk_lost             (events[s][14]),
+        .rp_lost_cnt         (lost_cnt[s]),
+        .lk_state            (state[s]),
+        .lk_tx_en            (tx_en[s]),
+        .lk_flush            (flush[s]),
+        .lk_retrain_start    (retrain_start[s]),
+        .lk_relink           (relink[s]),
+        .lk_ctrl_req         (ctrl_req[s]),
+        .lk_ctrl_subtype     (ctrl_subtype[s]),
+        .lk_ctrl_tag         (ctrl_tag[s]),
+        .lk_ctrl_echo        (ctrl_echo[s]),
+        .lk_ctrl_active      (ctrl_active[s]),
+        .lk_cfg_min          (cfg_min),
+        .lk_cfg_alpha        (cfg_alpha),
+        .lk_cfg_cap          (cfg_cap),
+        .lk_cfg_quantum      (cfg_quantum),
+        .lk_cfg_rx_alloc     (cfg_rx_alloc[s]),
+        .lk_cfg_credit_limit (cfg_credit_limit[s]),
+        .lk_cfg_be_max       (cfg_be_max),
+        .lk_cfg_window       (cfg_window),
+        .lk_cfg_replay_timer (cfg_replay_timer),
+        .lk_cfg_replay_thresh(cfg_replay_thresh),
+        .lk_cfg_coal_bound   (cfg_coal_bound),
+        .lk_cfg_refresh      (cfg_refresh)
+    );
+  end
+
+  // Flits in flight between the sides
+  typedef struct {
+    int         at;
+    logic [2:0] subtype;
+    logic [9:0] tag;
+    logic [9:0] echo;
+    logic       active;
+  } flit_t;
+
+  flit_t channel[2][$];
+  int last_at[2] = '{0, 0};
+  int sent_count[2] = '{0, 0};
+  // Answers owed: an INIT_ACK without the active bit that echoes the
+  // receiver's tag must be answered once with the active bit
+  bit count_answers = 0;
+  int owed[2] = '{0, 0};
+  logic [9:0] last_tag[2] = '{0, 0};
+
+  task automatic send(input int from, input logic [2:0] subtype, input logic [9:0] tag,
+                      input logic [9:0] echo, input logic active);
+    flit_t f;
+    f.at = cycle + DELAY;
+    if (f.at < last_at[from] + 4) f.at = last_at[from] + 4;
+    last_at[from] = f.at;
+    f.subtype = subtype;
+    f.tag = tag;
+    f.echo = echo;
+    f.active = active;
+    channel[from].push_back(f);
+    sent_count[from]++;
+    last_tag[from] = tag;
+    if (active && count_answers) begin
+      check(owed[from] > 0, $sformatf(
+            "side %0d sent INIT_ACK with the active bit that answers nothing", from));
+      if (owed[from] > 0) owed[from]--;
+    end
+  endtask
+
+  // Spec model of a peer bridge's INIT handshake, used on side B in place of
+  // the design when use_model is set
+  logic use_model = 0;
+  int model_state = 0;
+  logic [9:0] model_own = 0;
+  logic [9:0] model_peer = 0;
+  bit model_known = 0;
+  int model_timer = 0;
+
+  task automatic model_enter_init();
+    model_state = INIT;
+    model_own++;
+    model_known = 0;
+    model_timer = 32;
+    send(1, SUB_INIT, model_own, 0, 0);
+  endtask
+
+  task automatic model_step();
+    if (!link_up[1]) begin
+      model_state = DOWN;
+      return;
+    end
+    if (model_state == DOWN) begin
+      model_enter_init();
+      return;
+    end
+    if (init_valid[1]) begin
+      if (init_subtype[1] == SUB_INIT) begin
+        if (model_state == ACTIVE) begin
+          model_enter_init();
+          model_peer  = init_tag[1];
+          model_known = 1;
+          void'(channel[1].pop_back());
+          sent_count[1]--;
+          send(1, SUB_INIT_ACK, model_own, model_peer, 0);
+        end else begin
+          model_peer  = init_tag[1];
+          model_known = 1;
+        end
+      end else if (model_state == INIT) begin
+        model_peer  = init_tag[1];
+        model_known = 1;
+        if (init_echo[1] == model_own) begin
+          model_state = ACTIVE;
+          if (!init_active[1]) send(1, SUB_INIT_ACK, model_own, model_peer, 1);
+        end
+      end else if (init_tag[1] == model_peer && init_echo[1] == model_own && !init_active[1]) begin
+        send(1, SUB_INIT_ACK, model_own, model_peer, 1);
+      end
+    end
+    if (model_state == INIT) begin
+      model_timer--;
+      if (model_timer == 0) begin
+        model_timer = 32;
+        if (model_known) send(1, SUB_INIT_ACK, model_own, model_peer, 0);
+        else send(1, SUB_INIT, model_own, 0, 0);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (use_model) model_step();
+  end
+
+  // Packer stand-in: commit a requested control flit a few cycles later,
+  // only in INIT or ACTIVE with the link up
+  int commit_wait[2] = '{2, 2};
+  bit done_seen  [2] = '{0, 0};
+
+  for (genvar s = 0; s < 2; s++) begin : packer
+    always @(posedge clk) begin
+      ctrl_done[s] <= 0;
+      if (!rst_n[s]) begin
+        done_seen[s] = 0;
+      end else if (!ctrl_req[s]) begin
+        done_seen[s] = 0;
+      end else if (!done_seen[s] && link_up[s] && (state[s] == INIT || state[s] == ACTIVE)) begin
+        if (commit_wait[s] == 0) begin
+          ctrl_done[s] <= 1;
+          done_seen[s]   = 1;
+          commit_wait[s] = $urandom_range(0, 4);
+          if (!(s == 1 && use_model))
+            send(s, ctrl_subtype[s], ctrl_tag[s], ctrl_echo[s], ctrl_active[s]);
+        end else begin
+          commit_wait[s]--;
+        end
+      end
+    end
+  end
+
+  // Deliver flits in arrival order, dropped while the far link is down
+  for (genvar s = 0; s < 2; s++) begin : deliver
+    always @(posedge clk) begin
+      init_valid[1-s] <= 0;
+      if (!link_up[1-s] || !link_up[s]) begin
+        channel[s].delete();
+      end else if (channel[s].size() != 0 && channel[s][0].at <= cycle) begin
+        flit_t f;
+        f = channel[s].pop_front();
+        init_valid[1-s] <= 1;
+        init_subtype[1-s] <= f.subtype;
+        init_tag[1-s] <= f.tag;
+        init_echo[1-s] <= f.echo;
+        init_active[1-s] <= f.active;
+        if (count_answers && f.subtype == SUB_INIT_ACK && !f.active && f.echo == last_tag[1-s])
+          owed[1-s]++;
+      end
+    end
+  end
+
+  // APB master: setup, then access; sampled mid-cycle
+  task automatic apb(input int s, input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output bit err, input int event_index = -1,
+                     input logic [2:0] lost = 0);
+    psel[s] = 1;
+    penable[s] = 0;
+    pwrite[s] = write;
+    paddr[s] = addr;
+    pwdata[s] = data;
+    @(posedge clk);
+    #1;
+    penable[s] = 1;
+    if (event_index >= 0) events[s][event_index] = 1;
+    if (lost != 0) lost_cnt[s] = lost;
+    forever begin
+      #3;
+      if (pready[s]) break;
+      @(posedge clk);
+      #1;
+    end
+    rdata = prdata[s];
+    err   = pslverr[s];
+    @(posedge clk);
+    #1;
+    psel[s] = 0;
+    penable[s] = 0;
+    pwrite[s] = 0;
+    if (event_index >= 0) events[s][event_index] = 0;
+    lost_cnt[s] = 0;
+  endtask
+
+  task automatic write_reg(input int s, input logic [11:0] addr, input logic [31:0] data,
+                           input bit want_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    apb(s, 1, addr, data, rdata, err);
+    check(err == want_err, $sformatf(
+          "side %0d write %03h: pslverr %0b, expected %0b", s, addr, err, want_err));
+  endtask
+
+  task automatic read_reg(input int s, input logic [11:0] addr, output logic [31:0] value);
+    bit err;
+    apb(s, 0, addr, 0, value, err);
+    check(!err, $sformatf("side %0d read %03h: pslverr", s, addr));
+  endtask
+
+  task automatic expect_reg(input int s, input logic [11:0] addr, input logic [31:0] want,
+                            input string what);
+    logic [31:0] value;
+    read_reg(s, addr, value);
+    check(value === want, $sformatf(
+          "side %0d %s (%03h): read %08h, expected %08h", s, what, addr, value, want));
+  endtask
+
+  task automatic pulse_event(input int s, input int index);
+    events[s][index] = 1;
+    @(posedge clk);
+    #1;
+    events[s][index] = 0;
+  endtask
+
+  task automatic wait_state(input int s, input logic [2:0] want, input int limit,
+                            input string what);
+    int n = 0;
+    while (state[s] !== want && n < limit) begin
+      @(posedge clk);
+      #1;
+      n++;
+    end
+    check(state[s] === want, $sformatf(
+          "%s: side %0d in state %0d after %0d cycles, expected %0d", what, s, state[s], n, want));
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // Reset values from the register map
+  localparam int GLOBALS = 12;
+  logic [11:0] global_addr[GLOBALS] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h00C,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02C
+  };
+  logic [31:0] global_reset[GLOBALS] = '{0, 0, 0, 0, 32, 96, 512, 32, 1024, 8, 4, 8192};
+  logic [11:0] array_base[6] = '{12'h100, 12'h120, 12'h140, 12'h160, 12'h180, 12'h1A0};
+  logic [31:0] array_reset[6] = '{64, 3, 64, 15, 128, 128};
+
+  // Out-of-range writes and the value each must leave
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] want;
+  } clamp_t;
+
+  clamp_t clamps[$] = '{
+      '{12'h014, 0, 1},
+      '{12'h014, 97, 96},
+      '{12'h014, 200, 96},
+      '{12'h014, 50, 50},
+      '{12'h014, 32'hFFFF_FFFF, 96},
+      '{12'h010, 0, 1},
+      '{12'h010, 2049, 2048},
+      '{12'h010, 2048, 2048},
+      '{12'h010, 32'h1_0000, 2048},
+      '{12'h010, 100, 100},
+      '{12'h104, 2049, 2048},
+      '{12'h104, 2048, 2048},
+      '{12'h104, 5, 5},
+      '{12'h11C, 32'h8000_0000, 2048},
+      '{12'h164, 0, 1},
+      '{12'h164, 200, 200},
+      '{12'h17C, 32'h100, 1},
+      '{12'h17C, 32'h1FF, 255},
+      '{12'h1A4, 1025, 1024},
+      '{12'h1A4, 1024, 1024},
+      '{12'h1BC, 7, 7},
+      '{12'h1A0, 32'hFFFF, 1024},
+      '{12'h124, 32'hF, 7},
+      '{12'h144, 32'h1234, 12'h234},
+      '{12'h018, 32'h12345, 16'h2345},
+      '{12'h01C, 32'hABCDE, 16'hBCDE},
+      '{12'h020, 32'h1_0001, 1},
+      '{12'h024, 32'h1FF, 8'hFF},
+      '{12'h028, 32'h305, 5},
+      '{12'h02C, 32'h12_3456, 20'h2_3456},
+      '{12'h00C, 32'hFF, 5'h1F}
+  };
+
+  logic [11:0] unmapped[$] = '{
+      12'h034,
+      12'h038,
+      12'h0FC,
+      12'h1C0,
+      12'h1FC,
+      12'h23C,
+      12'h240,
+      12'h300,
+      12'hFFC,
+      12'h101,
+      12'h002,
+      12'h203
+  };
+
+  // Drive the PHY retrain of side s: ack, link down at both ends, training, link up
+  task automatic phy_retrain(input int s, input int train_cycles);
+    int n = 0;
+    while (!retrain_req[s] && n < 200) begin
+      @(posedge clk);
+      #1;
+      n++;
+    end
+    check(retrain_req[s], $sformatf("side %0d: no phy_retrain_req", s));
+    wait_cycles(2);
+    link_up[0] = 0;
+    link_up[1] = 0;
+    retrain_ack[s] = 1;
+    wait_cycles(2);
+    check(!retrain_req[s], $sformatf("side %0d: phy_retrain_req did not fall on ack", s));
+    wait_cycles(train_cycles);
+    retrain_ack[s] = 0;
+    wait_cycles(2);
+    link_up[0] = 1;
+    link_up[1] = 1;
+  endtask
+
+  task automatic expect_session(input string what);
+    logic [31:0] tags_a;
+    logic [31:0] tags_b;
+    read_reg(0, 12'h030, tags_a);
+    read_reg(1, 12'h030, tags_b);
+    check(state[0] == ACTIVE && state[1] == ACTIVE, $sformatf(
+          "%s: states %0d and %0d", what, state[0], state[1]));
+    check(tags_a[9:0] == tags_b[25:16] && tags_b[9:0] == tags_a[25:16], $sformatf(
+          "%s: tags A %08h, B %08h are not one session", what, tags_a, tags_b));
+  endtask
+
+  task automatic bring_up(input string what);
+    owed[0] = 0;
+    owed[1] = 0;
+    count_answers = 1;
+    link_up[0] = 1;
+    link_up[1] = 1;
+    wait_state(0, ACTIVE, 400, what);
+    wait_state(1, ACTIVE, 400, what);
+    wait_cycles(60);
+    expect_session(what);
+    check(owed[0] == 0 && owed[1] == 0, $sformatf(
+          "%s: answers still owed, %0d and %0d", what, owed[0], owed[1]));
+    count_answers = 0;
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic [31:0] value_b;
+    bit err;
+    int n;
+    int flushes;
+
+    for (int s = 0; s < 2; s++) begin
+      rst_n[s] = 1;
+      psel[s] = 0;
+      penable[s] = 0;
+      pwrite[s] = 0;
+      paddr[s] = 0;
+      pwdata[s] = 0;
+      link_up[s] = 0;
+      retrain_ack[s] = 0;
+      rp_retrain_req[s] = 0;
+      rp_unacked[s] = 0;
+      rp_ack_progress[s] = 0;
+      rp_flush_busy[s] = 0;
+      tx_idle[s] = 1;
+      events[s] = 0;
+      lost_cnt[s] = 0;
+      init_valid[s] = 0;
+      init_subtype[s] = 0;
+      init_tag[s] = 0;
+      init_echo[s] = 0;
+      init_active[s] = 0;
+    end
+    #1;
+    rst_n[0] = 0;
+    rst_n[1] = 0;
+    wait_cycles(3);
+    check(!pready[0] && !pready[1], "pready high in reset");
+
+    // APB access starting in the first cycle after reset
+    $display("lnk: access in the first cycle after reset");
+    rst_n[0] = 1;
+    rst_n[1] = 1;
+    apb(0, 0, 12'h010, 0, value, err);
+    check(!err && value == 32, $sformatf("first access: BE_MAX %0d, pslverr %0b", value, err));
+
+    $display("lnk: reset values");
+    for (int i = 0; i < GLOBALS; i++) expect_reg(0, global_addr[i], global_reset[i], "reset value");
+    expect_reg(0, 12'h030, 0, "TAGS reset");
+    for (int a = 0; a < 6; a++)
+    for (int c = 0; c < 8; c++)
+    expect_reg(0, array_base[a] + 4 * c, array_reset[a], "class reset value");
+    for (int i = 0; i < 15; i++) expect_reg(0, 12'h200 + 4 * i, 0, "counter reset value");
+    check(state[0] == DOWN && !tx_en[0] && !ctrl_req[0] && !retrain_req[0] && !irq[0],
+          "outputs after reset");
+
+    $display("lnk: writes, read-back and out-of-range values");
+    foreach (clamps[i]) begin
+      write_reg(0, clamps[i].addr, clamps[i].data);
+      expect_reg(0, clamps[i].addr, clamps[i].want, $sformatf("write of %08h", clamps[i].data));
+    end
+    write_reg(0, 12'h00C, 0);
+
+    $display("lnk: unmapped addresses and read-only registers");
+    foreach (unmapped[i]) begin
+      apb(0, 0, unmapped[i], 0, value, err);
+      check(err, $sformatf("read of unmapped %03h gave no pslverr", unmapped[i]));
+      apb(0, 1, unmapped[i], 32'hFFFF_FFFF, value, err);
+      check(err, $sformatf("write of unmapped %03h gave no pslverr", unmapped[i]));
+    end
+    write_reg(0, 12'h004, 32'hFFFF_FFFF);
+    expect_reg(0, 12'h004, 0, "STATUS after a write");
+    write_reg(0, 12'h030, 32'hFFFF_FFFF);
+    expect_reg(0, 12'h030, 0, "TAGS after a write");
+    expect_reg(0, 12'h000, 0, "CTRL reads zero");
+
+    $display("lnk: receive allocation sum");
+    write_reg(0, 12'h180, 129, 1);
+    expect_reg(0, 12'h180, 128, "refused RX_ALLOC write");
+    write_reg(0, 12'h184, 32'h1_0000, 1);
+    expect_reg(0, 12'h184, 128, "refused large RX_ALLOC write");
+    write_reg(0, 12'h180, 100);
+    write_reg(0, 12'h184, 156);
+    expect_reg(0, 12'h184, 156, "RX_ALLOC within the sum");
+    write_reg(0, 12'h188, 129, 1);
+    write_reg(0, 12'h19C, 0);
+    write_reg(0, 12'h188, 256);
+    expect_reg(0, 12'h188, 256, "RX_ALLOC after freeing class 7");
+    write_reg(0, 12'h184, 157, 1);
+    check(cfg_rx_alloc[0][10:0] == 128 && cfg_rx_alloc[0][21:11] == 128,
+          "sampled RX_ALLOC changed outside INIT");
+    check(cfg_credit_limit[0][43:33] == 128, "sampled CREDIT_LIMIT changed outside INIT");
+
+    $display("lnk: counters");
+    for (int i = 0; i < 15; i++) begin
+      if (i == 8) continue;
+      repeat (i + 1) pulse_event(0, i);
+      expect_reg(0, 12'h200 + 4 * i, i + 1, $sformatf("counter %0d", i));
+    end
+    lost_cnt[0]   = 3;
+    events[0][14] = 1;
+    wait_cycles(1);
+    lost_cnt[0]   = 0;
+    events[0][14] = 0;
+    lost_cnt[0]   = 4;
+    wait_cycles(1);
+    lost_cnt[0] = 0;
+    expect_reg(0, 12'h238, 15 + 8, "LOST_CELLS sum");
+    write_reg(0, 12'h204, 32'h1234);
+    expect_reg(0, 12'h204, 0, "SEQ_ERR after a clear");
+    apb(0, 1, 12'h200, 0, value, err, 0);
+    expect_reg(0, 12'h200, 1, "CRC_ERR cleared with an increment in the same cycle");
+    apb(0, 1, 12'h238, 0, value, err, 14, 3);
+    expect_reg(0, 12'h238, 4, "LOST_CELLS cleared with an increment of 4 in the same cycle");
+    apb(0, 0, 12'h208, 0, value, err, 2);
+    check(value == 3, $sformatf("HDR_ERR read in an increment cycle gave %0d", value));
+    expect_reg(0, 12'h208, 4, "HDR_ERR after the increment");
+
+    $display("lnk: interrupt");
+    expect_reg(0, 12'h008, 5'b11000, "IRQ_STATUS from credit and lost events");
+    check(!irq[0], "irq with every cause disabled");
+    write_reg(0, 12'h00C, 5'b01000);
+    wait_cycles(1);
+    check(irq[0], "irq not raised for an enabled cause");
+    write_reg(0, 12'h008, 5'b01000);
+    expect_reg(0, 12'h008, 5'b10000, "IRQ_STATUS after write-one-to-clear");
+    check(!irq[0], "irq still high after clear");
+    apb(0, 1, 12'h008, 5'b01000, value, err, 13);
+    expect_reg(0, 12'h008, 5'b11000, "IRQ_STATUS set and cleared in one cycle");
+    write_reg(0, 12'h008, 5'b11111);
+    write_reg(0, 12'h00C, 5'b11111);
+    expect_reg(0, 12'h008, 0, "IRQ_STATUS cleared");
+
+    $display("lnk: INIT handshake with the peer model");
+    use_model = 1;
+    write_reg(0, 12'h1A0, 200);
+    bring_up("handshake with model");
+    check(state[0] == ACTIVE && model_state == ACTIVE, "model handshake did not finish");
+    read_reg(0, 12'h030, value);
+    check(value[9:0] == model_peer && value[25:16] == model_own, $sformatf(
+          "model session: TAGS %08h, model own %0d peer %0d", value, model_own, model_peer));
+    check(
+        cfg_rx_alloc[0][10:0] == 100 && cfg_rx_alloc[0][21:11] == 156 && cfg_rx_alloc[0][87:77] == 0,
+        "RX_ALLOC not sampled on entry to INIT");
+    check(cfg_credit_limit[0][10:0] == 200, "CREDIT_LIMIT not sampled on entry to INIT");
+    check(tx_en[0], "lk_tx_en low in ACTIVE");
+
+    $display("lnk: peer re-init while ACTIVE");
+    write_reg(0, 12'h008, 5'b11111);
+    flushes = 0;
+    owed[0] = 0;
+    owed[1] = 0;
+    count_answers = 1;
+    fork
+      begin
+        model_enter_init();
+      end
+      begin
+        repeat (100) begin
+          @(posedge clk);
+          if (flush[0]) flushes++;
+        end
+      end
+    join
+    check(flushes == 1, $sformatf("peer INIT gave %0d flushes", flushes));
+    wait_state(0, ACTIVE, 300, "after peer re-init");
+    wait_cycles(60);
+    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after peer INIT");
+    read_reg(0, 12'h030, value);
+    check(value[9:0] == model_peer && value[25:16] == model_own && model_state == ACTIVE, $sformatf(
+          "after peer re-init: TAGS %08h, model own %0d peer %0d", value, model_own, model_peer));
+    check(owed[0] == 0 && owed[1] == 0, "answers owed after peer re-init");
+    count_answers = 0;
+
+    $display("lnk: software re-init with the peer model");
+    write_reg(0, 12'h008, 5'b11111);
+    owed[0] = 0;
+    owed[1] = 0;
+    count_answers = 1;
+    write_reg(0, 12'h000, 1);
+    wait_cycles(1);
+    check(flush[0] || state[0] == INIT, "software re-init gave no flush");
+    wait_state(0, ACTIVE, 300, "after software re-init");
+    wait_cycles(60);
+    read_reg(0, 12'h030, value);
+    check(value[9:0] == model_peer && value[25:16] == model_own && model_state == ACTIVE, $sformatf(
+          "after software re-init: TAGS %08h, model own %0d peer %0d", value, model_own, model_peer
+          ));
+    expect_reg(0, 12'h008, 0, "IRQ_STATUS after software re-init");
+    check(owed[0] == 0 && owed[1] == 0, "answers owed after software re-init");
+    count_answers = 0;
+
+    $display("lnk: INIT_ACK flits seen in ACTIVE");
+    n = sent_count[0];
+    send(1, SUB_INIT_ACK, model_own + 1, model_peer, 0);
+    send(1, SUB_INIT_ACK, model_own, model_peer + 1, 0);
+    send(1, SUB_INIT_ACK, model_own, model_peer, 1);
+    wait_cycles(60);
+    check(sent_count[0] == n && state[0] == ACTIVE,
+          "INIT_ACK with a foreign tag or echo was answered");
+    send(1, SUB_INIT_ACK, model_own, model_peer, 0);
+    wait_cycles(60);
+    check(sent_count[0] == n + 1 && state[0] == ACTIVE && !flush[0],
+          "INIT_ACK without the active bit was not answered once");
+    check(last_tag[0] == model_peer, "answer carries a wrong tag");
+
+    $display("lnk: two bridges, reset of both in ACTIVE, then bring-up");
+    rst_n[0]   = 0;
+    rst_n[1]   = 0;
+    link_up[0] = 0;
+    link_up[1] = 0;
+    use_model  = 0;
+    wait_cycles(2);
+    check(state[0] == DOWN && state[1] == DOWN && !pready[0] && !tx_en[0], "both bridges in reset");
+    rst_n[0] = 1;
+    rst_n[1] = 1;
+    wait_cycles(5);
+    check(state[0] == DOWN && state[1] == DOWN, "DOWN with the link down");
+    bring_up("two bridges");
+
+    $display("lnk: overlapping re-init, 36 cycles apart");
+    for (int trial = 0; trial < 4; trial++) begin
+      write_reg(trial % 2, 12'h000, 1);
+      wait_cycles(36 - 2 + trial);
+      write_reg(1 - trial % 2, 12'h000, 1);
+      wait_cycles(400);
+      expect_session($sformatf("overlapping re-init %0d", trial));
+    end
+
+    $display("lnk: retrain on the replay threshold");
+    write_reg(0, 12'h008, 5'b11111);
+    write_reg(1, 12'h008, 5'b11111);
+    rp_unacked[0] = 1;
+    tx_idle[0] = 0;
+    rp_retrain_req[0] = 1;
+    wait_cycles(3);
+    check(!tx_en[0] && state[0] == ACTIVE && !retrain_req[0], "stop before the packer is idle");
+    wait_cycles(10);
+    check(state[0] == ACTIVE && !retrain_req[0], "retrain started with the packer busy");
+    tx_idle[0] = 1;
+    fork
+      phy_retrain(0, 100);
+    join
+    wait_state(0, ACTIVE, 20, "relink after threshold retrain");
+    wait_state(1, ACTIVE, 20, "far end relink");
+    check(tx_en[0] && tx_en[1], "lk_tx_en low after relink");
+    read_reg(0, 12'h004, value);
+    check(value[23:16] == 1, $sformatf("retrain count %0d after one retrain", value[23:16]));
+    expect_reg(0, 12'h220, 1, "RETRAIN counter");
+    expect_reg(1, 12'h220, 1, "far end RETRAIN counter");
+    expect_reg(0, 12'h008, 5'b00010, "IRQ_STATUS after retrain");
+    rp_retrain_req[0]  = 0;
+    rp_ack_progress[0] = 1;
+    wait_cycles(1);
+    rp_ack_progress[0] = 0;
+    read_reg(0, 12'h004, value);
+    check(value[23:16] == 0, "retrain count not cleared by ack progress");
+
+    $display("lnk: software retrain request");
+    write_reg(0, 12'h000, 2);
+    phy_retrain(0, 50);
+    wait_state(0, ACTIVE, 20, "relink after software retrain");
+    wait_state(1, ACTIVE, 20, "far end relink");
+
+    $display("lnk: link loss in ACTIVE");
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(5);
+    check(state[0] == RETRAIN && state[1] == RETRAIN && !retrain_req[0] && !retrain_req[1],
+          "link loss did not enter RETRAIN");
+    wait_cycles(100);
+    link_up[0] = 1;
+    link_up[1] = 1;
+    wait_state(0, ACTIVE, 20, "relink after link loss");
+    wait_state(1, ACTIVE, 20, "relink after link loss");
+
+    $display("lnk: short link drop while the packer is busy");
+    tx_idle[0] = 0;
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(3);
+    link_up[0] = 1;
+    link_up[1] = 1;
+    wait_cycles(5);
+    check(state[0] == ACTIVE && !tx_en[0], "stop not held after a short drop");
+    tx_idle[0] = 1;
+    wait_state(0, RETRAIN, 10, "RETRAIN after a short drop");
+    check(!retrain_req[0], "retrain requested after the PHY had dropped the link");
+    wait_state(0, ACTIVE, 10, "relink after a short drop");
+    wait_state(1, ACTIVE, 20, "far end after a short drop");
+
+    $display("lnk: retrain count held at zero with nothing unacked");
+    rp_unacked[0] = 0;
+    for (int i = 0; i < 6; i++) begin
+      write_reg(0, 12'h000, 2);
+      phy_retrain(0, 10);
+      wait_state(0, ACTIVE, 20, "retrain with nothing unacked");
+    end
+    read_reg(0, 12'h004, value);
+    check(value[23:16] == 0, $sformatf("retrain count %0d with nothing unacked", value[23:16]));
+
+    $display("lnk: retrain limit");
+    write_reg(0, 12'h028, 2);
+    write_reg(0, 12'h008, 5'b11111);
+    rp_unacked[0] = 1;
+    for (int i = 0; i < 2; i++) begin
+      write_reg(0, 12'h000, 2);
+      phy_retrain(0, 10);
+      wait_state(0, ACTIVE, 20, "retrain within the limit");
+    end
+    write_reg(0, 12'h000, 2);
+    wait_state(0, FAILED, 20, "third retrain past a limit of 2");
+    wait_cycles(2);
+    check(!tx_en[0] && !retrain_req[0], "FAILED with transmit or request active");
+    expect_reg(0, 12'h008, 5'b00011, "IRQ_STATUS after FAILED by limit");
+    wait_cycles(20);
+    check(state[0] == FAILED, "FAILED left without software");
+
+    $display("lnk: re-init from FAILED");
+    write_reg(0, 12'h000, 1);
+    wait_cycles(1);
+    check(state[0] == INIT, "re-init from FAILED did not enter INIT");
+    rp_unacked[0] = 0;
+    wait_state(0, ACTIVE, 400, "after re-init from FAILED");
+    wait_state(1, ACTIVE, 400, "far end after re-init from FAILED");
+    wait_cycles(60);
+    expect_session("after FAILED");
+
+    $display("lnk: retrain time-out");
+    write_reg(0, 12'h02C, 300);
+    write_reg(0, 12'h008, 5'b11111);
+    rp_unacked[0] = 1;
+    write_reg(0, 12'h000, 2);
+    n = 0;
+    while (!retrain_req[0] && n < 50) begin
+      wait_cycles(1);
+      n++;
+    end
+    n = 0;
+    while (state[0] == RETRAIN && n < 1000) begin
+      wait_cycles(1);
+      n++;
+    end
+    check(state[0] == FAILED, "retrain without ack did not time out");
+    check(n >= 299 && n <= 303, $sformatf("time-out after %0d cycles, expected about 300", n));
+    wait_cycles(2);
+    expect_reg(0, 12'h008, 5'b00011, "IRQ_STATUS after time-out");
+    retrain_ack[0] = 1;
+    wait_cycles(2);
+    check(!retrain_req[0], "request not withdrawn on a late ack");
+    retrain_ack[0] = 0;
+
+    $display("lnk: reset of one bridge in ACTIVE");
+    write_reg(0, 12'h000, 1);
+    rp_unacked[0] = 0;
+    wait_state(0, ACTIVE, 400, "before reset");
+    wait_state(1, ACTIVE, 400, "before reset");
+    wait_cycles(60);
+    write_reg(1, 12'h008, 5'b11111);
+    write_reg(1, 12'h00C, 5'b00100);
+    rst_n[0] = 0;
+    wait_cycles(2);
+    check(state[0] == DOWN && !pready[0] && !ctrl_req[0] && !tx_en[0], "outputs in reset");
+    #3 rst_n[0] = 1;
+    apb(0, 0, 12'h030, 0, value, err);
+    check(!err && value == 0, $sformatf("TAGS in the first access after reset %08h", value));
+    wait_state(0, ACTIVE, 400, "after reset");
+    wait_state(1, ACTIVE, 400, "far end after reset");
+    wait_cycles(60);
+    expect_session("after reset of A");
+    check(irq[1], "far end raised no peer INIT interrupt");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "lnk: FAIL");
+    $display("lnk: PASS");
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $fatal(1, "lnk: time-out");
+  end
+
+endmodule
