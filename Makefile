@@ -7,8 +7,9 @@ TOP ?= pal_bridge
 FILES ?= rtl/pal_bridge.f
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v
 
-# Unit testbenches in dv/unit/<name> and top-level tests in dv/top/<name>
-UNITS := crc fifo skid arb ram lnk
+# Unit testbenches in dv/unit/<name>; top-level tests share dv/top and are
+# chosen by the plusarg +test=<name>
+UNITS := crc fifo skid arb ram cell_store cell_queue adm pack rxchk rxbuf coal lnk
 TOP_TESTS :=
 
 # Fixed seeds, overridable per test as SEEDS_<name>
@@ -32,26 +33,39 @@ lint:
 	slang --top $(TOP) -Werror -f $(FILES) -f dv/models/models.f
 	@echo "lint: passed"
 
-# Run every unit and top-level test, keep going past failures
+# Run every unit and top-level test in parallel, keep going past failures
+TEST_RUNS := $(foreach u,$(UNITS),$(foreach s,$(call seeds_of,$(u)),unit-$(u)-$(s))) \
+             $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top-$(u)-$(s)))
+JOBS ?= $(shell nproc)
+
 test:
+	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test
-	@pass=0; fail=0; \
-	for t in $(foreach u,$(UNITS),$(foreach s,$(call seeds_of,$(u)),unit/$(u)/$(s))) \
-	         $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top/$(u)/$(s))); do \
-	  kind=$${t%%/*}; rest=$${t#*/}; name=$${rest%%/*}; seed=$${rest#*/}; \
-	  log=$(BUILD)/test/$$kind-$$name-$$seed.log; \
-	  list=dv/$$kind/$$name/files.f; \
-	  if [ ! -f $$list ]; then \
-	    echo "FAIL $$kind $$name seed $$seed (no $$list)"; fail=$$((fail+1)); continue; \
-	  fi; \
-	  if $(call sim_run,$$list,tb,$$seed) > $$log 2>&1; then \
-	    echo "PASS $$kind $$name seed $$seed"; pass=$$((pass+1)); \
-	  else \
-	    echo "FAIL $$kind $$name seed $$seed (see $$log)"; fail=$$((fail+1)); \
-	  fi; \
-	done; \
+	@echo "test: $(words $(TEST_RUNS)) runs on $(JOBS) jobs"
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_RUNS)))
+	@pass=$$(cat $(BUILD)/test/*.result | grep -c '^PASS' || true); \
+	fail=$$(( $(words $(TEST_RUNS)) - pass )); \
+	grep -h '^FAIL' $(BUILD)/test/*.result || true; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# One run: kind-name-seed, its log beside its one-line result
+$(BUILD)/test/%.result:
+	@kind=$(word 1,$(subst -, ,$*)); name=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
+	if [ $$kind = unit ]; then list=dv/unit/$$name/files.f; plus=; \
+	else list=dv/top/files.f; plus=+test=$$name; fi; \
+	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
+	elif $(call sim_run,$$list,tb,$$seed) $$plus > $(BUILD)/test/$*.log 2>&1; then \
+	  echo "PASS $$kind $$name seed $$seed" > $@; \
+	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/test/$*.log)" > $@; fi; \
+	cat $@
+
+# One top-level test, output to the terminal
+top-%:
+	@for s in $(call seeds_of,$*); do \
+	  echo "top $* seed $$s"; \
+	  $(call sim_run,dv/top/files.f,tb,$$s) +test=$* || exit 1; \
+	done
 
 # One unit test, output to the terminal
 unit-%:
