@@ -69,16 +69,17 @@ module pal_coal_chk (
   a_entries_valid :
   assert property (@(posedge clk) disable iff (!rst_n) co_cred0[15] && co_cred1[15]);
 
-  // Entry 0 walks the classes one step per take
+  // Entry 0 walks the classes one step per take and restarts at a flush
   a_rotate_step :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take |=> co_cred0[14:12] == $past(
-      co_cred0[14:12]
-  ) + 3'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take && !lk_flush |=>
+      co_cred0[14:12] == $past(co_cred0[14:12]) + 3'd1);
 
   a_rotate_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !pk_fields_take |=> co_cred0[14:12] == $past(
-      co_cred0[14:12]
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) !pk_fields_take && !lk_flush |=>
+      co_cred0[14:12] == $past(co_cred0[14:12]));
+
+  a_rotate_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_flush |=> co_cred0[14:12] == 3'd0);
 
   // Entry 1 is the oldest pending class, or the next in the rotation
   a_entry1_oldest :

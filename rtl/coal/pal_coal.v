@@ -155,8 +155,8 @@ module pal_coal (
       .index(oldest_class)
   );
 
-  // Rotation for the first entry
-  assign rotate_next = pk_fields_take ? rotate + 1'b1 : rotate;
+  // Rotation for the first entry, restarting at class 0 after a flush
+  assign rotate_next = lk_flush ? {PAL_CLASS_W{1'b0}} : pk_fields_take ? rotate + 1'b1 : rotate;
   assign rotate_after = rotate_next + 1'b1;
   assign cred1_class = oldest_found ? oldest_class : rotate_after;
 

@@ -208,6 +208,7 @@ module tb;
       m_age.delete();
       m_ack_sent = 1023;
       m_nak      = 1'b0;
+      m_rotate   = 0;
     end else begin
       // What a take carried
       if (pk_fields_take) begin
@@ -237,7 +238,6 @@ module tb;
         if (rc_cred_field[31]) m_ledger_rcvd[rc_cred_field[30:28]] = int'(rc_cred_field[27:16]);
       end
     end
-    if (lk_flush && pk_fields_take) m_rotate = (m_rotate + 1) % CLASSES;
     m_ack = int'(rc_ack_local);
 
     for (int c = 0; c < CLASSES; c++) begin
@@ -323,7 +323,7 @@ module tb;
 
     if (rst_n) begin
       check_outputs();
-      if (pk_fields_take) begin
+      if (pk_fields_take && !lk_flush) begin
         takes++;
         for (int c = 0; c < CLASSES; c++) since_sent[c]++;
         since_sent[co_cred0[14:12]] = 0;
@@ -333,7 +333,12 @@ module tb;
       end
       for (int c = 0; c < CLASSES; c++) if (avail_of(c) == 0 && limit_of(c) != 0) clamped++;
       model_step();
-      if (lk_flush) for (int c = 0; c < CLASSES; c++) far_total[c] = 0;
+
+      // Restart the eight-take guarantee with the totals at a flush
+      if (lk_flush) for (int c = 0; c < CLASSES; c++) begin
+        far_total[c]  = 0;
+        since_sent[c] = 0;
+      end
     end
   endtask
 
