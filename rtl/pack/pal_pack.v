@@ -143,6 +143,20 @@ module pal_pack (
   wire [PAL_TAG_W-1:0] job_echo;
   wire job_active;
 
+  // Hold a flush until the flit on the wire has left, so no flit is cut short
+  wire wire_busy;
+  wire flush_hold;
+  wire flush_apply;
+  reg flush_pend;
+
+  assign flush_hold = lk_flush || flush_pend;
+  assign flush_apply = flush_hold && !wire_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_pend <= 1'b0;
+    else flush_pend <= flush_hold && !flush_apply;
+  end
+
   // Step tags at the read data
   wire fetch_busy;
   wire tags_busy;
@@ -183,8 +197,8 @@ module pal_pack (
       .rp_rpl_cells(rp_rpl_cells),
       .lk_state(lk_state),
       .lk_tx_en(lk_tx_en),
-      .lk_flush(lk_flush),
-      .lk_ctrl_req(lk_ctrl_req),
+      .lk_flush(flush_apply),
+      .lk_ctrl_req(lk_ctrl_req && !flush_hold),
       .lk_ctrl_subtype(lk_ctrl_subtype),
       .lk_ctrl_tag(lk_ctrl_tag),
       .lk_ctrl_echo(lk_ctrl_echo),
@@ -229,7 +243,7 @@ module pal_pack (
   pal_pack_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_flush(lk_flush),
+      .lk_flush(flush_apply),
       .job_go(job_go),
       .job_kind(job_kind),
       .job_seq(job_seq),
@@ -267,7 +281,7 @@ module pal_pack (
   pal_pack_beat u_beat (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_flush(lk_flush),
+      .lk_flush(flush_apply),
       .lk_state(lk_state),
       .lk_tx_en(lk_tx_en),
       .phy_link_up(phy_link_up),
@@ -292,6 +306,7 @@ module pal_pack (
       .tag_echo(tag_echo),
       .tag_active(tag_active),
       .beat_busy(beat_busy),
+      .wire_busy(wire_busy),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx_flit_start(phy_tx_flit_start),
       .phy_tx_data(phy_tx_data),

@@ -28,6 +28,7 @@ module pal_pack_beat (
     tag_echo,
     tag_active,
     beat_busy,
+    wire_busy,
     phy_tx_valid,
     phy_tx_flit_start,
     phy_tx_data,
@@ -75,6 +76,7 @@ module pal_pack_beat (
   input wire [PAL_TAG_W-1:0] tag_echo;
   input wire tag_active;
   output wire beat_busy;
+  output wire wire_busy;
   output reg phy_tx_valid;
   output reg phy_tx_flit_start;
   output reg [PAL_DATA_W-1:0] phy_tx_data;
@@ -252,5 +254,6 @@ module pal_pack_beat (
   end
 
   assign beat_busy = s1_valid;
+  assign wire_busy = live || s1_valid;
 
 endmodule

@@ -225,6 +225,8 @@ module tb;
     logic [2047:0] image;
   } desc_t;
   desc_t ring[1024];
+  desc_t ring_old[1024];
+  int flush_at = -100;
 
   // Coalescer stand-in: fields latched at each take
   typedef struct {
@@ -234,6 +236,7 @@ module tb;
     int at;
   } fields_t;
   fields_t fields_q[$];
+  fields_t fields_old[$];
 
   // INIT requests committed
   typedef struct {
@@ -352,6 +355,9 @@ module tb;
     next_seq = 0;
     oldest = 0;
     replaying = 0;
+    ring_old = ring;
+    fields_old = fields_q;
+    flush_at = now;
     for (int s = 0; s < 1024; s++) ring[s].valid = 0;
     fields_q.delete();
   endtask
@@ -453,7 +459,29 @@ module tb;
   endtask
 
   // Decode and check one flit from the PHY
+  // A flit already on the wire when a flush arrives leaves as it was built,
+  // so it is checked against the descriptors and fields from before the flush
   task automatic on_flit(input logic [2047:0] f, input int start_time);
+    desc_t ring_now[1024];
+    fields_t fields_now[$];
+    bit from_old;
+    from_old = start_time <= flush_at + 2 && start_time > flush_at - 4;
+    if (from_old) begin
+      ring_now = ring;
+      fields_now = fields_q;
+      ring = ring_old;
+      fields_q = fields_old;
+    end
+    on_flit_built(f, start_time);
+    if (from_old) begin
+      ring_old = ring;
+      fields_old = fields_q;
+      ring = ring_now;
+      fields_q = fields_now;
+    end
+  endtask
+
+  task automatic on_flit_built(input logic [2047:0] f, input int start_time);
     logic [31:0] hdr;
     int seq, ack, slots, typ, eop, dh;
     bit nak;
