@@ -248,8 +248,10 @@ module pal_lnk (
       evt_retrain <= go_retrain;
       evt_peer_init <= flush_now && !sw_reinit;
       init_entry <= enter_init;
+      // Keep data back until a due INIT_ACK has been requested, because the
+      // request only then wins the next flit boundary over data
       lk_tx_en         <= (state_next == PAL_LK_ACTIVE) && phy_link_up && !flush_now &&
-          !rp_flush_busy && !retrain_wanted;
+          !rp_flush_busy && !retrain_wanted && !(go_active && !rc_init_active) && !answer_due;
 
       if (enter_init) begin
         own_tag    <= own_tag + 1'b1;
