@@ -1,0 +1,1 @@
+rtl/rpl/pal_rpl.v
