@@ -1,0 +1,295 @@
+Test plan
+=========
+
+The top-level testbench (``dv/top/tb.sv``) joins two bridges, A and B, back
+to back through a channel model with 16 cycles of delay in each direction.
+It drives them only at their ports and judges them against a
+transaction-level model of the link that was written from the interface
+specification (``doc/interface.rst``), never from the RTL. Every test is
+one run of the same testbench, chosen with the plusarg ``+test=NAME`` and
+run with a fixed seed.
+
+Running a test
+--------------
+
+Compile ``dv/top/files.f`` with ``dv/c/pal_dpi.c``, link zlib, name ``tb``
+as the top and pass ``+test=NAME``. The simulator's own command line is
+given in ``tools/``. Every test here was run with seed 1. A test prints its
+progress with the cycle number, ends with a line ``NAME: PASS`` or
+``NAME: FAIL`` and calls ``$fatal`` on failure. A watchdog ends a test that
+is still running at cycle 400,000 as a failure. Add ``+trace`` to print
+every flit sent and received, the receiver model's verdict on it and
+every egress beat.
+
+The same testbench builds in Verilator 5.052 with ``--binary --timing
+--assert`` (link zlib with ``-LDFLAGS -lz``). The whole set of tests takes
+about one minute in the simulator.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - Channel
+     - Delays every PHY beat by 16 cycles. It flips single bits at a
+       programmable flit error rate, corrupts a burst of flits, drops a
+       chosen flit, and rewrites header or credit fields of a chosen flit
+       with both CRCs recomputed, so that the header checks are reached.
+       Beats in flight are lost while ``phy_link_up`` is low.
+   * - PHY model
+     - Holds ``phy_link_up`` at both ends. On ``phy_retrain_req`` it drops
+       the link at both ends, raises ``phy_retrain_ack`` at the requester,
+       keeps it high for a programmable training time of up to 2,000
+       cycles and then raises the link again. Tests can also drop the
+       link without a request.
+   * - Die models
+     - A source per side sends lossless classes 0 to 5 only against die
+       credits and floods best-effort classes 6 and 7 at set rates and
+       packet lengths. A sink per side applies random ``m_axis_tready``
+       backpressure and per-class ``m_xoff``. After a bridge reset the
+       die zeroes its credits, drops its open ingress packets and
+       discards its open egress packets, as the specification requires.
+   * - APB master
+     - Runs setup and access phases, checks ``pslverr`` against the
+       expected response and can place an access in the first cycle
+       after a reset.
+   * - Link model
+     - ``dv/model/pal_link_pkg.sv``. Encodes and decodes flits, computes
+       both CRCs with zlib over DPI-C, follows each side's link state and
+       session tags, and runs the receive checks in the specified order
+       on every flit that reaches a receive port. It keeps the sender's
+       ledger (cells sent and last total received per class), the
+       sender's oldest and next numbers, and the cells each receiver
+       accepted, class by class.
+   * - Scoreboard
+     - ``dv/top/pal_top_pkg.sv``. Tracks every packet from ingress to the
+       far egress, per direction and class. Each cell carries its class,
+       packet number, cell number and random bytes.
+
+Checks that are always on
+-------------------------
+
+* Every flit sent by either bridge has CRC0 and CRC1 equal to zlib's
+  ``crc32`` and a possible type field. INIT and INIT_ACK carry the session
+  tags and zero fields as specified.
+* A new data flit continues its class's slot stream, and no other class
+  starts a new flit while one class holds a partly sent cell. A replayed
+  flit has the class, slot count, EOP mask and payload of the original.
+* Far-end credit: for every class, cells sent minus the last total
+  received never exceeds the credit limit (``a_farend_credit``). The
+  unacked count never exceeds WINDOW plus the 32 flits of headroom.
+* Credit entry 0 walks the classes in strict round robin from class 0
+  after reset and after every flush, both entries are valid in every
+  normal flit, and a released total never runs more than 8 cells ahead of
+  the cells delivered at that egress.
+* Every lossless cell is delivered exactly once and in order within its
+  class (``a_lossless_order`` and the scoreboard). A best-effort packet
+  is delivered whole or not at all. Packets may be lost only when they
+  were in flight at a flush or reset, and then only as a prefix closed by
+  an abort beat. An abort beat has TLAST, zero data and an open packet of
+  its class behind it.
+* Every egress cell equals, in order, the cells the receiver model
+  accepted for that class.
+* A NAK requested by the receiver model leaves within 600 cycles.
+* Die credits held by the die never exceed CREDIT_CAP
+  (``a_die_credit``), and no credit names class 6 or 7.
+* At most 3 beats of a class transfer at edges after its ``m_xoff`` is
+  sampled high (``a_xoff_beats``).
+* No port takes or offers a transfer in reset or at the first edge after
+  it (``a_reset_quiet``). The egress holds its beat under backpressure,
+  each flit is four consecutive beats, the retrain request is held until
+  acknowledged and falls after it, and ``pready`` is high out of reset.
+* A credited lossless beat is never held off for 2,000 cycles.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond those always on
+   * - ``smoke``
+     - Register reset values, clamps, the RX_ALLOC refusal and unmapped
+       addresses on both bridges, then light traffic on all classes both
+       ways for 3,000 cycles.
+     - Counters CRC_ERR, HDR_ERR, DUP and SEQ_ERR equal the model's.
+   * - ``goodput``
+     - All classes loaded both ways, no errors, 2,000 cycles to settle.
+     - Payload goodput at B's egress over 20,000 cycles is at least 92% of
+       64 bytes per cycle.
+   * - ``latency``
+     - Sixteen single-cell packets on an idle link, the last eight with
+       REFRESH 37 and COAL_BOUND 3 so that control flits meet data flits.
+     - Ingress beat to A's ``phy_tx_flit_start`` at most 12 cycles. The
+       edge that samples the last PHY beat at B to B's egress beat at most
+       14 cycles.
+   * - ``errors``
+     - As ``goodput``, then a flit error rate of 1 in 100 in both
+       directions.
+     - Goodput with errors over 20,000 cycles is at least 75% of the
+       error-free figure measured in the same run. Counters equal the
+       model's.
+   * - ``retrain``
+     - Software retrain on A in mid-traffic, training 2,000 cycles.
+     - First data flit of each side within 8 cycles of the edge that
+       samples ``phy_link_up`` high. RETRAIN counter 1. No lossless loss.
+   * - ``random``
+     - Twelve phases of random rates, packet lengths, backpressure, XOFF,
+       bit errors, bursts and every kind of header corruption, with
+       QUANTUM, ALPHA and REPLAY_TIMER changed within their ranges.
+     - Each header check is reached.
+   * - ``reset_a``, ``reset_b``
+     - One bridge held in reset for 20 cycles in mid-traffic. In the first
+       cycle after the reset an APB read, an ingress beat and
+       ``m_axis_tready`` are applied.
+     - The read returns WINDOW's reset value. Both bridges return to
+       ACTIVE and the peer sets PEER_INIT. Loss only as allowed.
+   * - ``credit_only_flit_lost``
+     - Class 5 with RX_ALLOC and CREDIT_LIMIT 3, classes 0 to 3 loaded
+       from A, B loaded back. Six times, the B flit that carries a changed
+       class 5 total is corrupted.
+     - Class 5 keeps delivering within 400 cycles of each loss.
+   * - ``nak_lost_wrap``
+     - REPLAY_TIMER 300. A flit numbered 1018 to 1023 is corrupted and
+       B's NAK is dropped.
+     - A's TIMER_REPLAY counter is not zero. No lossless loss.
+   * - ``retrain_mid_replay``
+     - A corrupted flit starts a replay, then a software retrain (first
+       time) and a link loss (second time) hit the replay.
+     - No lossless loss.
+   * - ``be_flood_min``
+     - Best-effort flood on classes 6 and 7 with XOFF at B on 0, 6 and 7,
+       then class 0 released, then class 0's MIN raised to 1,024.
+     - Class 0 delivers during the flood and after the raise. No credited
+       beat is held off.
+   * - ``credit_beyond_alloc``
+     - Class 0 held by XOFF at B until A's far-end credit is spent, then
+       five B flits carry a class 0 total 2,000 beyond the ledger.
+     - A's HDR_ERR equals the model's, and A sends no class 0 cell
+       beyond its credit.
+   * - ``window_full``
+     - Every normal flit from B dropped for 1,000 cycles, then WINDOW
+       written with 200, 97, 0 and 20 and the drop repeated.
+     - A reaches 96 unacked flits. WINDOW reads 96, 96, 1 and 20. With
+       WINDOW 20 the unacked count stays within the window and headroom.
+   * - ``xoff_mid_cell``
+     - Class 0 with RX_ALLOC and CREDIT_LIMIT 4, held by XOFF at B.
+     - Other classes deliver at least 1,000 beats in 3,000 cycles while
+       class 0 is out of credit with a partly sent cell.
+   * - ``xoff_beats``
+     - Random XOFF on every class every 10 to 40 cycles, with TREADY at
+       50% and 60%.
+     - The XOFF beat bound.
+   * - ``init_overlap``
+     - Software re-init of A, then of B 36 cycles later.
+     - Both return to ACTIVE. Loss only as allowed.
+   * - ``init_xoff_hang``
+     - A long class 2 packet held mid-packet at B's egress by XOFF, then A
+       reset.
+     - Both return to ACTIVE, classes 0 and 1 deliver while class 2 is
+       held, and the held packet is closed by an abort beat once XOFF
+       falls.
+   * - ``retrain_one_way``
+     - Traffic only from B to A, five software retrains of A with
+       RETRAIN_LIMIT 4.
+     - A stays ACTIVE and IRQ_STATUS.FAILED stays clear.
+   * - ``dup_class_mismatch``
+     - Three link losses of 100 cycles under load with packets of 1 to 3
+       cells, so acks are lost and A replays flits that B has accepted.
+     - At most 2 NAKs from B per loss, DUP above zero, goodput over the
+       4,000 cycles after each loss at least 92%.
+
+Cover points
+------------
+
+The testbench samples one covergroup (``cg_events``) with a bin per cover
+point and prints the points reached at the end of each test. A test fails
+when it does not reach the points listed for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Cover point
+     - Reached when
+     - Required by
+   * - ``CP_CRC_ERR``, ``CP_SEQ_AHEAD``, ``CP_REWIND``
+     - A receiver sees a CRC failure, an ahead flit, and a sender rewinds.
+     - ``errors``
+   * - ``CP_HDR_TYPE``, ``CP_HDR_ACK``, ``CP_HDR_CREDIT``,
+       ``CP_HDR_CLASS``, ``CP_HDR_EOP``
+     - The model rejects a flit at each header check.
+     - ``random`` (``CP_HDR_CREDIT`` also ``credit_beyond_alloc``)
+   * - ``CP_SEQ_WRAP``, ``CP_NAK_LOST``, ``CP_TIMER_REPLAY``
+     - Flit 1023 is sent, a NAK is dropped, TIMER_REPLAY counts.
+     - ``nak_lost_wrap``
+   * - ``CP_RETRAIN``, ``CP_RETRAIN_IN_REPLAY``
+     - The PHY starts training, while the sender is replaying.
+     - ``retrain``, ``retrain_mid_replay``, ``retrain_one_way``
+   * - ``CP_PEER_FLUSH``, ``CP_RESET_FIRST_CYCLE``, ``CP_ABORT_BEAT``
+     - An ACTIVE bridge takes an INIT, ports are used at the first cycle
+       after a reset, an abort beat leaves.
+     - ``reset_a``, ``reset_b``, ``init_overlap``, ``init_xoff_hang``
+   * - ``CP_CREDIT_ONLY_LOST``, ``CP_CREDIT_STARVED``
+     - The only flit carrying a class's new total is corrupted, and the
+       class has spent its far-end credit.
+     - ``credit_only_flit_lost``, ``credit_beyond_alloc``
+   * - ``CP_BE_FLOOD_AT_MIN``, ``CP_MIN_RAISED``
+     - A best-effort flood with class 0 held, MIN raised during it.
+     - ``be_flood_min``
+   * - ``CP_WINDOW_FULL``, ``CP_WINDOW_CLAMP``
+     - 96 flits unacked, a clamped register write.
+     - ``window_full``
+   * - ``CP_XOFF_MID_CELL``, ``CP_XOFF_BACKPRESSURE``
+     - A class holds a partly sent cell with no far-end credit, a beat of
+       a class waits under TREADY low with its XOFF high.
+     - ``xoff_mid_cell``, ``xoff_beats``
+   * - ``CP_INIT_OVERLAP``, ``CP_ONE_WAY_RETRAINS``
+     - Two re-inits 36 cycles apart, five retrains with one-way traffic.
+     - ``init_overlap``, ``retrain_one_way``
+   * - ``CP_LINK_LOSS``, ``CP_DUP``, ``CP_DUP_OTHER_CLASS``
+     - A link loss without request, a duplicate dropped, a duplicate of
+       another class than the partly received cell.
+     - ``dup_class_mismatch``
+   * - ``CP_BE_DROP``, ``CP_REWIND_AT_WRAP``
+     - BE_DROP counts, a rewind whose replay crosses sequence 1023.
+     - Reported only.
+
+Status
+------
+
+With seed 1 all 20 tests pass in the simulator. Goodput was 93.7% of 64
+bytes per cycle, the worst unloaded latencies 9 cycles from ingress to the
+PHY and 10 cycles from the last PHY beat to egress, and goodput at 1 flit
+error in 100 was 80.5% of the error-free figure. The first replayed flit
+left exactly at the limit of 8 cycles after link-up.
+
+Limits of the testbench
+-----------------------
+
+The model sees the link only at the ports, so some checks carry a margin
+or are not made:
+
+* The receive allocation check (step 6) is not modelled. The sender's
+  credit keeps it from firing, and no test corrupts a flit to reach it.
+* After a flush or reset the receiver model's comparison of egress cells
+  is suspended for 300 cycles, because cells already in the egress
+  pipeline may still leave. The scoreboard keeps checking them.
+* A released total may run up to 8 cells ahead of the cells delivered.
+* The model follows DOWN, INIT, ACTIVE and RETRAIN from the flits and
+  the PHY, but not FAILED. After a software re-init it learns the new
+  session tag from the next INIT flit instead of predicting it.
+* Counters are compared with the model only in ``smoke``, ``goodput``,
+  ``errors`` and ``credit_beyond_alloc``. OVERSIZE, CREDIT_ERR,
+  LOST_CELLS, the retrain timeout, FAILED and its exit by re-init, and the
+  interrupt output are not exercised.
+* Whole packets queued at a flush must survive it, but the scoreboard
+  allows any packet that had entered before a flush to be lost.
+* Line, branch and covergroup coverage were not collected.
