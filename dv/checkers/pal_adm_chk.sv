@@ -23,33 +23,37 @@ module pal_adm_chk (
     input logic [ 31:0] adm_q_count,
     // Admit stage
     input logic         beat_valid,
+    input logic         beat_go,
     input logic [  2:0] beat_class,
     input logic         credited,
     input logic         wr_fire,
     input logic [ 11:0] store_free_count,
     input logic [  1:0] be_state6,
     input logic [  1:0] be_state7,
-    input logic [ 11:0] be_left6,
-    input logic [ 11:0] be_left7,
+    input logic [ 11:0] be_rest6,
+    input logic [ 11:0] be_rest7,
     input logic [ 11:0] be_max,
-    // Accounting
+    input logic [ 11:0] be_room,
+    input logic         req_valid,
+    input logic         req_ok,
     input logic         req_take,
     input logic         req_be,
+    input logic         ret_valid,
+    input logic [ 11:0] ret_amount,
+    // Accounting
     input logic         die_found,
     input logic [  2:0] die_class,
-    input logic         min_cycle,
     input logic [ 95:0] usage,
-    input logic [ 95:0] min_used,
-    input logic [ 95:0] pend,
+    input logic [ 95:0] min_prev,
     input logic [ 71:0] out_cred,
     input logic [103:0] over,
     input logic [ 95:0] over_pos,
     input logic [ 11:0] sum_used,
-    input logic [ 15:0] committed,
     input logic [ 15:0] free_pool
 );
 
   localparam int POOL = 2048;
+  localparam int RST_MIN = 64;
   localparam logic [1:0] BE_PASS = 2'd1;
 
   // Cells held per class, from writes and frees
@@ -66,7 +70,31 @@ module pal_adm_chk (
     if (!rst_n) begin
       for (int c = 0; c < 8; c++) held[c] <= 0;
     end else begin
-      for (int c = 0; c < 8; c++) held[c] <= held[c] + ((wr_fire && beat_class == c) ? 1 : 0) - freed_now[c];
+      for (int c = 0; c < 8; c++)
+      held[c] <= held[c] + ((wr_fire && beat_class == c) ? 1 : 0) - freed_now[c];
+    end
+  end
+
+  // Die credits outstanding, counted at the port
+  int cred_port[6];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 6; c++) cred_port[c] <= 0;
+    end else begin
+      for (int c = 0; c < 6; c++) begin
+        cred_port[c] <= cred_port[c] + ((die_credit_valid && die_credit_class == c) ? 1 : 0) -
+            ((wr_fire && credited && beat_class == c) ? 1 : 0);
+      end
+    end
+  end
+
+  // Minimums as seen at the port one cycle earlier
+  logic [95:0] min_seen;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 8; c++) min_seen[c*12+:12] <= 12'(RST_MIN);
+    end else begin
+      min_seen <= lk_cfg_min;
     end
   end
 
@@ -74,24 +102,36 @@ module pal_adm_chk (
     return int'(usage[c*12+:12]);
   endfunction
   function automatic int m_of(int c);
-    return int'(min_used[c*12+:12]);
+    return int'(min_prev[c*12+:12]);
   endfunction
   function automatic int max2(int a, int b);
     return a > b ? a : b;
   endfunction
 
   // Totals recomputed from the per-class state
-  int sum_u;
-  int sum_c;
-  int held_total;
+  int   sum_u;
+  int   sum_c;
+  int   committed;
+  int   held_total;
+  int   backed;
+  int   min_changes;
   logic usage_mismatch;
   logic over_mismatch;
+  logic min_mismatch;
+  logic cred_mismatch;
+  int   reserve;
   always_comb begin
     sum_u = 0;
     sum_c = 0;
     held_total = 0;
+    backed = 0;
+    min_changes = 0;
     usage_mismatch = 0;
     over_mismatch = 0;
+    min_mismatch = 0;
+    cred_mismatch = 0;
+    reserve = 0;
+    committed = POOL - int'($signed(free_pool));
     for (int c = 0; c < 8; c++) begin
       int res;
       int cred;
@@ -99,35 +139,53 @@ module pal_adm_chk (
       sum_c += max2(u_of(c), m_of(c));
       held_total += held[c];
       res = 0;
-      if (c == 6 && be_state6 == BE_PASS) res = be_left6;
-      if (c == 7 && be_state7 == BE_PASS) res = be_left7;
+      if (c == 6 && be_state6 == BE_PASS) res = int'(be_rest6) + 1;
+      if (c == 7 && be_state7 == BE_PASS) res = int'(be_rest7) + 1;
       cred = (c < 6) ? int'(out_cred[c*12+:12]) : 0;
-      if (u_of(c) != held[c] + cred + res + int'(pend[c*12+:12])) usage_mismatch = 1;
+      backed += cred + res;
+      reserve += max2(m_of(c) - u_of(c), 0);
+      if (c < 6 && cred != cred_port[c] + ((die_credit_valid && die_credit_class == c) ? 1 : 0))
+        cred_mismatch = 1;
+      if (u_of(c) != held[c] + cred + res) usage_mismatch = 1;
       if ($signed(over[c*13+:13]) != u_of(c) - m_of(c)) over_mismatch = 1;
       if (int'(over_pos[c*12+:12]) != max2(u_of(c) - m_of(c), 0)) over_mismatch = 1;
+      if (min_prev[c*12+:12] != min_seen[c*12+:12]) min_mismatch = 1;
+      if (lk_cfg_min[c*12+:12] != min_seen[c*12+:12]) min_changes++;
     end
   end
 
-  // Grant rule, evaluated again from the state of the granting cycle
+  // The grant rule for class c and g cells, from the state of this cycle
+  function automatic logic rule(int c, int g, logic share_test);
+    int u, m, f, after;
+    u = u_of(c);
+    m = m_of(c);
+    f = POOL - sum_c;
+    after = sum_c - max2(u, m) + max2(u + g, m);
+    if (u + g <= m) return sum_u + g <= POOL;
+    return (after <= POOL) &&
+        (!share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << lk_cfg_alpha[c*3+:3]))));
+  endfunction
+
+  // Grant of this cycle and the die classes that qualify
   logic grant_now;
   int grant_c;
   int grant_g;
   logic grant_share_test;
   logic grant_legal;
+  logic [5:0] die_qualify;
+  logic req_rule;
   always_comb begin
-    int u, m, f, after;
     grant_now = req_take || die_found;
     grant_c = req_take ? int'(beat_class) : int'(die_class);
     grant_g = (req_take && req_be) ? int'(be_max) : 1;
     grant_share_test = !(req_take && !req_be);
-    u = u_of(grant_c);
-    m = m_of(grant_c);
-    f = POOL - sum_c;
-    after = sum_c - max2(u, m) + max2(u + grant_g, m);
-    if (u + grant_g <= m) grant_legal = sum_u + grant_g <= POOL;
-    else
-      grant_legal = (after <= POOL) &&
-          (!grant_share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << lk_cfg_alpha[grant_c*3+:3]))));
+    grant_legal = rule(grant_c, grant_g, grant_share_test);
+    for (int c = 0; c < 6; c++) begin
+      die_qualify[c] = rule(c, 1, 1'b1) && (out_cred[c*12+:12] < lk_cfg_cap[c*12+:12]) &&
+          (lk_cfg_min[c*12+:12] == min_prev[c*12+:12]);
+    end
+    req_rule = req_be ? rule(int'(beat_class), int'(be_max), 1'b1) :
+        rule(int'(beat_class), 1, 1'b0);
   end
 
   a_tready_low_in_reset :
@@ -140,31 +198,78 @@ module pal_adm_chk (
       $stable(s_axis_tid) && $stable(s_axis_tlast))
   else $error("pal_adm: ingress beat changed before TREADY");
 
+  a_min_one_class :
+  assert property (@(posedge clk) disable iff (!rst_n) min_changes <= 1)
+  else $error("pal_adm: minimum of %0d classes changed in one cycle", min_changes);
+
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) req_take |-> ##1 !die_credit_valid)
   else $error("pal_adm: die credit in the cycle of an admit grant");
 
   a_grant_legal :
   assert property (@(posedge clk) disable iff (!rst_n) grant_now |-> grant_legal)
-  else $error("pal_adm: grant of %0d cells to class %0d breaks the admission rule", grant_g, grant_c);
+  else
+    $error("pal_adm: grant of %0d cells to class %0d breaks the admission rule", grant_g, grant_c);
+
+  a_req_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_ok == req_rule)
+  else $error("pal_adm: class %0d request answered %0d, the rule gives %0d", $sampled(beat_class),
+              $sampled(req_ok), $sampled(req_rule));
+
+  a_die_qualifies :
+  assert property (@(posedge clk) disable iff (!rst_n) die_found |-> die_qualify[die_class] && !req_valid)
+  else $error("pal_adm: die credit to class %0d, which does not qualify", die_class);
+
+  a_die_served :
+  assert property (@(posedge clk) disable iff (!rst_n) !req_valid && die_qualify != 0 |-> die_found)
+  else $error("pal_adm: classes %b qualify for a die credit and none was issued", die_qualify);
 
   a_no_grant_on_min_change :
-  assert property (@(posedge clk) disable iff (!rst_n) min_cycle |-> !grant_now)
-  else $error("pal_adm: grant in a minimum update cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_now |-> lk_cfg_min[grant_c*12+:12] == min_prev[grant_c*12+:12])
+  else $error("pal_adm: grant to class %0d while its minimum changes", grant_c);
+
+  a_single_cell_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_take && req_be && ret_valid |-> ret_amount == be_max - 12'd1)
+  else $error("pal_adm: one-cell packet returned %0d of %0d", ret_amount, be_max);
+
+  a_be_room :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(be_room) == POOL - int'(be_max))
+  else $error("pal_adm: packet limit %0d and room %0d disagree", be_max, be_room);
 
   a_credit_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      die_found && !req_take |-> out_cred[die_class*12+:12] < lk_cfg_cap[die_class*12+:12])
+      die_found |-> out_cred[die_class*12+:12] < lk_cfg_cap[die_class*12+:12])
   else $error("pal_adm: die credit above the cap of class %0d", die_class);
 
   a_credit_lossless :
   assert property (@(posedge clk) disable iff (!rst_n) die_credit_valid |-> die_credit_class < 6)
   else $error("pal_adm: die credit for a best-effort class");
 
+  a_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !cred_mismatch)
+  else $error("pal_adm: outstanding credits disagree with the credits seen at the port");
+
   a_credited_beat_finds_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && credited |-> store_free_count != 0)
   else $error("pal_adm: credited beat of class %0d finds no free cell", beat_class);
+
+  a_promises_backed :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(store_free_count) >= backed)
+  else $error("pal_adm: %0d credits and reserved cells, %0d free cells", backed, store_free_count);
+
+  // Cells below each minimum stay free while the pool is not overcommitted
+  a_reserve_backed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      committed <= POOL |-> int'(store_free_count) >= backed + reserve)
+  else $error("pal_adm: %0d free cells for %0d promised and %0d reserved", store_free_count, backed,
+              reserve);
+
+  a_min_tracks_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !min_mismatch)
+  else $error("pal_adm: minimum in the accounting lags the port");
 
   a_sum_exact :
   assert property (@(posedge clk) disable iff (!rst_n) sum_used == sum_u)
@@ -174,17 +279,13 @@ module pal_adm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) committed == sum_c)
   else $error("pal_adm: committed %0d, classes add to %0d", committed, sum_c);
 
-  a_free_pool_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) $signed(free_pool) == POOL - sum_c)
-  else $error("pal_adm: free pool disagrees with committed");
-
   a_over_exact :
   assert property (@(posedge clk) disable iff (!rst_n) !over_mismatch)
   else $error("pal_adm: usage above minimum disagrees with usage");
 
   a_usage_exact :
   assert property (@(posedge clk) disable iff (!rst_n) !usage_mismatch)
-  else $error("pal_adm: usage differs from held cells, credits, reservation and pending frees");
+  else $error("pal_adm: usage differs from held cells, credits and reservation");
 
   a_sum_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) sum_u <= POOL)
@@ -192,7 +293,7 @@ module pal_adm_chk (
 
   a_committed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      committed > POOL |-> committed <= $past(committed) || $past(min_cycle))
+      committed > POOL |-> committed <= $past(committed) || $past(min_changes != 0))
   else $error("pal_adm: committed rose to %0d above the pool without a minimum change", committed);
 
   a_cells_conserved :
@@ -204,59 +305,130 @@ module pal_adm_chk (
       pk_deq_valid |-> pk_deq_count != 0 && pk_deq_count <= adm_q_count[pk_deq_class*4+:4])
   else $error("pal_adm: dequeue beyond the head cache");
 
+  // Cycles in which events meet, read by the testbench and kept across resets
+  int n_free_grant = 0;
+  int n_free_min = 0;
+  int n_grant_min = 0;
+  int n_two_frees = 0;
+  int n_ret_die = 0;
+  int n_held = 0;
+  int n_four_frees = 0;
+  int n_be_pair = 0;
+  logic be_take_last = 0;
+  logic [2:0] be_take_class = 0;
+  always_ff @(posedge clk) begin
+    be_take_last  <= rst_n && req_take && req_be;
+    be_take_class <= beat_class;
+    if (rst_n) begin
+      if (req_take && req_be && be_take_last && be_take_class != beat_class)
+        n_be_pair <= n_be_pair + 1;
+      if (grant_now && ((rp_free_valid != 0 && rp_free_class == grant_c) ||
+                        (pk_free_valid && pk_free_class == grant_c)))
+        n_free_grant <= n_free_grant + 1;
+      if (min_changes != 0 && ((rp_free_valid != 0 &&
+          lk_cfg_min[rp_free_class*12+:12] != min_prev[rp_free_class*12+:12]) ||
+          (pk_free_valid && lk_cfg_min[pk_free_class*12+:12] != min_prev[pk_free_class*12+:12])))
+        n_free_min <= n_free_min + 1;
+      if (min_changes != 0 && grant_now) n_grant_min <= n_grant_min + 1;
+      if (rp_free_valid != 0 && pk_free_valid && rp_free_class != pk_free_class)
+        n_two_frees <= n_two_frees + 1;
+      if (ret_valid && die_found) n_ret_die <= n_ret_die + 1;
+      if (beat_valid && !beat_go) n_held <= n_held + 1;
+      if (rp_free_valid == 4'hF) n_four_frees <= n_four_frees + 1;
+    end
+  end
+
 endmodule
 
 bind pal_adm pal_adm_chk u_pal_adm_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_axis_tvalid   (s_axis_tvalid),
-    .s_axis_tready   (s_axis_tready),
-    .s_axis_tdata    (s_axis_tdata),
-    .s_axis_tid      (s_axis_tid),
-    .s_axis_tlast    (s_axis_tlast),
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tid(s_axis_tid),
+    .s_axis_tlast(s_axis_tlast),
     .die_credit_valid(die_credit_valid),
     .die_credit_class(die_credit_class),
-    .lk_cfg_min      (lk_cfg_min),
-    .lk_cfg_alpha    (lk_cfg_alpha),
-    .lk_cfg_cap      (lk_cfg_cap),
-    .pk_deq_valid    (pk_deq_valid),
-    .pk_deq_class    (pk_deq_class),
-    .pk_deq_count    (pk_deq_count),
-    .pk_free_valid   (pk_free_valid),
-    .pk_free_class   (pk_free_class),
-    .rp_free_valid   (rp_free_valid),
-    .rp_free_class   (rp_free_class),
-    .adm_q_count     (adm_q_count),
-    .beat_valid      (beat_valid),
-    .beat_class      (beat_class),
-    .credited        (credited),
-    .wr_fire         (wr_fire),
+    .lk_cfg_min(lk_cfg_min),
+    .lk_cfg_alpha(lk_cfg_alpha),
+    .lk_cfg_cap(lk_cfg_cap),
+    .pk_deq_valid(pk_deq_valid),
+    .pk_deq_class(pk_deq_class),
+    .pk_deq_count(pk_deq_count),
+    .pk_free_valid(pk_free_valid),
+    .pk_free_class(pk_free_class),
+    .rp_free_valid(rp_free_valid),
+    .rp_free_class(rp_free_class),
+    .adm_q_count(adm_q_count),
+    .beat_valid(beat_valid),
+    .beat_go(beat_go),
+    .beat_class(beat_class),
+    .credited(credited),
+    .wr_fire(wr_fire),
     .store_free_count(store_free_count),
-    .be_state6       (be_state[0]),
-    .be_state7       (be_state[1]),
-    .be_left6        (be_left[0]),
-    .be_left7        (be_left[1]),
-    .be_max          (be_max),
-    .req_take        (u_acct.req_take),
-    .req_be          (u_acct.req_be),
-    .die_found       (u_acct.die_found),
-    .die_class       (u_acct.die_class),
-    .min_cycle       (u_acct.min_cycle),
-    .usage           ({u_acct.usage[7], u_acct.usage[6], u_acct.usage[5], u_acct.usage[4],
-                       u_acct.usage[3], u_acct.usage[2], u_acct.usage[1], u_acct.usage[0]}),
-    .min_used        ({u_acct.min_used[7], u_acct.min_used[6], u_acct.min_used[5],
-                       u_acct.min_used[4], u_acct.min_used[3], u_acct.min_used[2],
-                       u_acct.min_used[1], u_acct.min_used[0]}),
-    .pend            ({u_acct.pend[7], u_acct.pend[6], u_acct.pend[5], u_acct.pend[4],
-                       u_acct.pend[3], u_acct.pend[2], u_acct.pend[1], u_acct.pend[0]}),
-    .out_cred        ({u_acct.out_cred[5], u_acct.out_cred[4], u_acct.out_cred[3],
-                       u_acct.out_cred[2], u_acct.out_cred[1], u_acct.out_cred[0]}),
-    .over            ({u_acct.over[7], u_acct.over[6], u_acct.over[5], u_acct.over[4],
-                       u_acct.over[3], u_acct.over[2], u_acct.over[1], u_acct.over[0]}),
-    .over_pos        ({u_acct.over_pos[7], u_acct.over_pos[6], u_acct.over_pos[5],
-                       u_acct.over_pos[4], u_acct.over_pos[3], u_acct.over_pos[2],
-                       u_acct.over_pos[1], u_acct.over_pos[0]}),
-    .sum_used        (u_acct.sum_used),
-    .committed       (u_acct.committed),
-    .free_pool       (u_acct.free_pool)
+    .be_state6(be_state[0]),
+    .be_state7(be_state[1]),
+    .be_rest6(be_rest[0]),
+    .be_rest7(be_rest[1]),
+    .be_max(be_max),
+    .be_room(be_room),
+    .req_valid(req_valid),
+    .req_ok(req_ok),
+    .req_take(req_take),
+    .req_be(!beat_lossless),
+    .ret_valid(ret_valid),
+    .ret_amount(rest_now),
+    .die_found(u_acct.die_found),
+    .die_class(u_acct.die_class),
+    .usage({
+      u_acct.usage[7],
+      u_acct.usage[6],
+      u_acct.usage[5],
+      u_acct.usage[4],
+      u_acct.usage[3],
+      u_acct.usage[2],
+      u_acct.usage[1],
+      u_acct.usage[0]
+    }),
+    .min_prev({
+      u_acct.min_prev[7],
+      u_acct.min_prev[6],
+      u_acct.min_prev[5],
+      u_acct.min_prev[4],
+      u_acct.min_prev[3],
+      u_acct.min_prev[2],
+      u_acct.min_prev[1],
+      u_acct.min_prev[0]
+    }),
+    .out_cred({
+      u_acct.out_cred[5],
+      u_acct.out_cred[4],
+      u_acct.out_cred[3],
+      u_acct.out_cred[2],
+      u_acct.out_cred[1],
+      u_acct.out_cred[0]
+    }),
+    .over({
+      u_acct.over[7],
+      u_acct.over[6],
+      u_acct.over[5],
+      u_acct.over[4],
+      u_acct.over[3],
+      u_acct.over[2],
+      u_acct.over[1],
+      u_acct.over[0]
+    }),
+    .over_pos({
+      u_acct.over_pos[7],
+      u_acct.over_pos[6],
+      u_acct.over_pos[5],
+      u_acct.over_pos[4],
+      u_acct.over_pos[3],
+      u_acct.over_pos[2],
+      u_acct.over_pos[1],
+      u_acct.over_pos[0]
+    }),
+    .sum_used(u_acct.sum_used),
+    .free_pool(u_acct.free_pool)
 );

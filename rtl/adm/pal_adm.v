@@ -35,6 +35,7 @@ module pal_adm (
 );
 
   `include "pal_params.vh"
+  `include "pal_regs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -81,6 +82,7 @@ module pal_adm (
   localparam FREES = 5;
   localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
   localparam [UW-1:0] ONE = 12'd1;
+  localparam [UW-1:0] POOL = 12'd2048;
 
   // Best-effort packet states
   localparam BE_W = 2;
@@ -113,21 +115,41 @@ module pal_adm (
   wire beat_lossless = beat_class < PAL_LOSSLESS;
   wire be_index = beat_class[0];
 
-  // Best-effort state of the beat's class
+  // Best-effort state of the beat's class; rest counts the reserved cells
+  // left after the beat's own cell
   reg [BE_W-1:0] be_state[0:BE_CLASSES-1];
-  reg [UW-1:0] be_left[0:BE_CLASSES-1];
+  reg [UW-1:0] be_rest[0:BE_CLASSES-1];
   wire [BE_W-1:0] beat_state = be_state[be_index];
-  wire [UW-1:0] beat_left = be_left[be_index];
-  wire [UW-1:0] be_max = (lk_cfg_be_max == {UW{1'b0}}) ? ONE : lk_cfg_be_max;
+  wire [UW-1:0] beat_rest = be_rest[be_index];
+
+  // Register the packet limit once, so the reservation and the accounting
+  // always use the same value
+  wire [UW-1:0] be_max_in = (lk_cfg_be_max == {UW{1'b0}}) ? ONE :
+      (lk_cfg_be_max > POOL) ? POOL : lk_cfg_be_max;
+  reg [UW-1:0] be_max;
+  reg [UW-1:0] be_max_less;
+  reg [UW-1:0] be_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_max      <= PAL_RST_BE_MAX;
+      be_max_less <= PAL_RST_BE_MAX - ONE;
+      be_room     <= POOL - PAL_RST_BE_MAX;
+    end else begin
+      be_max      <= be_max_in;
+      be_max_less <= be_max_in - ONE;
+      be_room     <= POOL - be_max_in;
+    end
+  end
 
   // Accounting
   wire req_valid;
+  wire req_hold;
   wire req_ok;
   wire req_take;
   wire [PAL_LOSSLESS-1:0] cred_avail;
   wire use_valid;
   reg ret_valid;
-  reg [UW-1:0] ret_amount;
 
   // Store write port
   wire wr_valid;
@@ -135,22 +157,23 @@ module pal_adm (
   wire [PAL_TX_CELL_W-1:0] wr_cell;
   wire wr_fire = wr_valid && wr_ready;
 
-  // Admit decision
+  // Admit decision; a beat waits while the minimum of its class changes
+  wire beat_go = beat_valid && !req_hold;
   wire credited = beat_lossless && cred_avail[beat_class];
   wire be_first = !beat_lossless && (beat_state == BE_IDLE);
   wire be_pass = !beat_lossless && (beat_state == BE_PASS);
 
-  assign req_valid = beat_valid && ((beat_lossless && !credited) || be_first);
-  assign wr_valid = beat_valid && (credited || ((beat_lossless || be_first) && req_ok) || be_pass);
+  assign req_valid = beat_go && ((beat_lossless && !credited) || be_first);
+  assign wr_valid = beat_go && (credited || ((beat_lossless || be_first) && req_ok) || be_pass);
   assign req_take = req_valid && req_ok && (!beat_lossless || wr_ready);
   assign use_valid = credited && wr_fire;
-  assign beat_ready = beat_valid && (wr_fire || (!beat_lossless &&
+  assign beat_ready = beat_go && (wr_fire || (!beat_lossless &&
       ((be_first && !req_ok) || (beat_state == BE_DROP) || (beat_state == BE_CUT))));
 
   // Cell end of packet, cut at the reservation
-  wire [UW-1:0] left_now = be_first ? be_max : beat_left;
-  wire          left_last = left_now == ONE;
-  wire          beat_eop = beat_last || (!beat_lossless && left_last);
+  wire [UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
+  wire          rest_zero = rest_now == {UW{1'b0}};
+  wire          beat_eop = beat_last || (!beat_lossless && rest_zero);
 
   pal_adm_acct u_acct (
       .clk             (clk),
@@ -159,17 +182,18 @@ module pal_adm (
       .cfg_alpha       (lk_cfg_alpha),
       .cfg_cap         (lk_cfg_cap),
       .cfg_be_max      (be_max),
+      .cfg_be_room     (be_room),
       .req_valid       (req_valid),
       .req_class       (beat_class),
       .req_be          (!beat_lossless),
+      .req_hold        (req_hold),
       .req_ok          (req_ok),
       .req_take        (req_take),
       .use_valid       (use_valid),
       .use_class       (beat_class),
       .cred_avail      (cred_avail),
       .ret_valid       (ret_valid),
-      .ret_class       (beat_class),
-      .ret_amount      (ret_amount),
+      .ret_amount      (rest_now),
       .rp_free_valid   (rp_free_valid),
       .rp_free_class   (rp_free_class),
       .pk_free_valid   (pk_free_valid),
@@ -181,18 +205,17 @@ module pal_adm (
   // Best-effort packet state
   integer            b;
   reg     [BE_W-1:0] state_next;
-  reg     [  UW-1:0] left_next;
+  reg     [  UW-1:0] rest_next;
   reg                drop_now;
   reg                cut_now;
 
   always @(*) begin
     state_next = beat_state;
-    left_next  = beat_left;
+    rest_next  = beat_rest;
     drop_now   = 1'b0;
     cut_now    = 1'b0;
     ret_valid  = 1'b0;
-    ret_amount = left_now - ONE;
-    if (beat_valid && !beat_lossless) begin
+    if (beat_go && !beat_lossless) begin
       case (beat_state)
         BE_IDLE: begin
           if (!req_ok) begin
@@ -200,13 +223,13 @@ module pal_adm (
             state_next = beat_last ? BE_IDLE : BE_DROP;
           end else if (!wr_ready) begin
             state_next = BE_PASS;
-            left_next  = be_max;
+            rest_next  = rest_now;
           end else begin
-            left_next = left_now - ONE;
+            rest_next = rest_now - ONE;
             if (beat_last) begin
               ret_valid  = 1'b1;
               state_next = BE_IDLE;
-            end else if (left_last) begin
+            end else if (rest_zero) begin
               cut_now    = 1'b1;
               state_next = BE_CUT;
             end else begin
@@ -216,11 +239,11 @@ module pal_adm (
         end
         BE_PASS: begin
           if (wr_ready) begin
-            left_next = left_now - ONE;
+            rest_next = rest_now - ONE;
             if (beat_last) begin
               ret_valid  = 1'b1;
               state_next = BE_IDLE;
-            end else if (left_last) begin
+            end else if (rest_zero) begin
               cut_now    = 1'b1;
               state_next = BE_CUT;
             end
@@ -237,11 +260,11 @@ module pal_adm (
     if (!rst_n) begin
       for (b = 0; b < BE_CLASSES; b = b + 1) begin
         be_state[b] <= BE_IDLE;
-        be_left[b]  <= {UW{1'b0}};
+        be_rest[b]  <= {UW{1'b0}};
       end
-    end else if (beat_valid && !beat_lossless) begin
+    end else if (beat_go && !beat_lossless) begin
       be_state[be_index] <= state_next;
-      be_left[be_index]  <= left_next;
+      be_rest[be_index]  <= rest_next;
     end
   end
 

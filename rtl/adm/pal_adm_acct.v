@@ -7,16 +7,17 @@ module pal_adm_acct (
     cfg_alpha,
     cfg_cap,
     cfg_be_max,
+    cfg_be_room,
     req_valid,
     req_class,
     req_be,
+    req_hold,
     req_ok,
     req_take,
     use_valid,
     use_class,
     cred_avail,
     ret_valid,
-    ret_class,
     ret_amount,
     rp_free_valid,
     rp_free_class,
@@ -38,16 +39,17 @@ module pal_adm_acct (
   input wire [PAL_CLASSES*PAL_COUNT_W-1:0] cfg_cap;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PAL_COUNT_W-1:0] cfg_be_max;
+  input wire [PAL_COUNT_W-1:0] cfg_be_room;
   input wire req_valid;
   input wire [PAL_CLASS_W-1:0] req_class;
   input wire req_be;
+  output wire req_hold;
   output wire req_ok;
   input wire req_take;
   input wire use_valid;
   input wire [PAL_CLASS_W-1:0] use_class;
   output wire [PAL_LOSSLESS-1:0] cred_avail;
   input wire ret_valid;
-  input wire [PAL_CLASS_W-1:0] ret_class;
   input wire [PAL_COUNT_W-1:0] ret_amount;
   input wire [3:0] rp_free_valid;
   input wire [PAL_CLASS_W-1:0] rp_free_class;
@@ -59,91 +61,96 @@ module pal_adm_acct (
   localparam UW = PAL_COUNT_W;
   localparam OW = PAL_COUNT_W + 1;
   localparam TW = 16;
-  localparam CW = 20;
-  localparam [UW-1:0] POOL = 12'd2048;
-  localparam [OW-1:0] OVER_RST = 13'h1FC0;
-  localparam [TW-1:0] COMMIT_RST = 16'd512;
-  localparam [TW-1:0] FREE_RST = 16'd1536;
+  localparam NW = UW + 3;
+  localparam KW = 3;
+  localparam integer POOL_I = PAL_TX_CELLS;
+  localparam integer FREE_RST_I = POOL_I - PAL_CLASSES * PAL_RST_MIN;
+  localparam [UW-1:0] POOL = POOL_I[UW-1:0];
+  localparam [TW-1:0] FREE_RST = FREE_RST_I[TW-1:0];
+  localparam [OW-1:0] OVER_RST = {1'b0, {UW{1'b0}}} - {1'b0, PAL_RST_MIN};
 
-  // Accounting state
+  // Accounting state, exact in every cycle
   reg [UW-1:0] usage[0:PAL_CLASSES-1];
   reg [OW-1:0] over[0:PAL_CLASSES-1];
   reg [UW-1:0] over_pos[0:PAL_CLASSES-1];
-  reg [UW-1:0] min_used[0:PAL_CLASSES-1];
-  reg [UW-1:0] pend[0:PAL_CLASSES-1];
+  reg [UW-1:0] min_prev[0:PAL_CLASSES-1];
   reg [UW-1:0] out_cred[0:PAL_LOSSLESS-1];
   reg [UW-1:0] sum_used;
-  reg [TW-1:0] committed;
   reg [TW-1:0] free_pool;
 
-  wire [UW-1:0] be_max = cfg_be_max;
+  genvar g;
+  integer c;
+
+  // Frees of this cycle per class
+  wire [KW-1:0] rp_count = {2'b00, rp_free_valid[0]} + {2'b00, rp_free_valid[1]} +
+      {2'b00, rp_free_valid[2]} + {2'b00, rp_free_valid[3]};
+  wire pk_same = pk_free_class == rp_free_class;
+  wire [KW-1:0] pk_one = {2'b00, pk_free_valid};
+  wire [UW-1:0] sum_frees = {{(UW - KW) {1'b0}}, rp_count} + {{(UW - KW) {1'b0}}, pk_one};
+
+  wire [KW-1:0] frees[0:PAL_CLASSES-1];
+  generate
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_frees
+      wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
+      assign frees[g] = ((rp_free_class == cls) ? rp_count : {KW{1'b0}}) +
+          ((pk_free_valid && (pk_free_class == cls)) ? pk_one : {KW{1'b0}});
+    end
+  endgenerate
+
+  // Minimum change seen this cycle, one class at a time
+  wire [PAL_CLASSES-1:0] min_diff;
+  generate
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min
+      assign min_diff[g] = min_prev[g] != cfg_min[g*UW+:UW];
+    end
+  endgenerate
+
+  // Lowest class first when several differ, one-hot so no index is decoded
+  wire [PAL_CLASSES-1:0] min_pick = min_diff & (~min_diff + {{(PAL_CLASSES - 1) {1'b0}}, 1'b1});
+
+  // A class whose minimum is changing takes no grant and no return this cycle
+  assign req_hold = min_diff[req_class];
 
   // Pool tests shared by all classes
   wire pool_pos = !free_pool[TW-1] && (free_pool != {TW{1'b0}});
   wire sum_room = sum_used < POOL;
-  wire [UW:0] sum_be = {1'b0, sum_used} + {1'b0, be_max};
-  wire sum_be_room = sum_be <= {1'b0, POOL};
+  wire sum_be_room = sum_used <= cfg_be_room;
 
-  // Per-class share and minimum tests
-  wire [PAL_CLASSES-1:0] within_min;
+  // Share test as a threshold on the free pool, so no multiply is needed
+  wire [PAL_CLASSES-1:0] within_one;
   wire [PAL_CLASSES-1:0] share_ok;
-  wire [PAL_LOSSLESS-1:0] die_ok;
   wire [PAL_CLASSES-1:0] take_ok;
-
-  genvar g;
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_test
       wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
-      wire [CW-1:0] scaled_pool = {{(CW - UW) {1'b0}}, free_pool[UW-1:0]} << alpha;
-      wire [CW-1:0] scaled_over = {{(CW - UW - 3) {1'b0}}, over_pos[g], 3'b000};
-      assign within_min[g] = over[g][OW-1];
-      assign share_ok[g]   = pool_pos && (scaled_over < scaled_pool);
-      assign take_ok[g]    = within_min[g] ? sum_room : pool_pos;
+      wire [NW-1:0] pos_wide = {3'b000, over_pos[g]};
+      wire [NW-1:0] need = (alpha >= 3'd3) ? (pos_wide >> (alpha - 3'd3)) : (pos_wide << (3'd3 - alpha));
+      assign share_ok[g]   = $signed(free_pool) > $signed({{(TW - NW) {1'b0}}, need});
+      assign within_one[g] = over[g][OW-1];
+      assign take_ok[g]    = within_one[g] ? sum_room : pool_pos;
     end
   endgenerate
-
-  // Minimum changes are applied one class per cycle, in a cycle of their own
-  wire [PAL_CLASSES-1:0] min_diff;
-  wire                   min_cycle;
-  wire [PAL_CLASS_W-1:0] min_class;
-  generate
-    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min
-      assign min_diff[g] = min_used[g] != cfg_min[g*UW+:UW];
-    end
-  endgenerate
-
-  pal_ffs #(
-      .N(PAL_CLASSES),
-      .W(PAL_CLASS_W)
-  ) u_min_ffs (
-      .in   (min_diff),
-      .found(min_cycle),
-      .index(min_class)
-  );
 
   // Best-effort reservation test for the beat at the admit stage
   wire [OW-1:0] req_over = over[req_class];
-  wire [UW-1:0] req_pos = over_pos[req_class];
-  wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, be_max};
+  wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, cfg_be_max};
   wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
-  wire [  UW:0] be_cost = be_within ? {(UW + 1) {1'b0}} : (over_be[UW:0] - {1'b0, req_pos});
-  wire          be_fit = !free_pool[TW-1] && ({{(TW - UW - 1) {1'b0}}, be_cost} <= free_pool);
+  wire [  UW:0] be_cost = !req_over[OW-1] ? {1'b0, cfg_be_max} : over_be[UW:0];
+  wire          be_fit = $signed(free_pool) >= $signed({{(TW - UW - 1) {1'b0}}, be_cost});
   wire          be_ok = be_within ? sum_be_room : (be_fit && share_ok[req_class]);
 
-  assign req_ok = !min_cycle && (req_be ? be_ok : take_ok[req_class]);
+  assign req_ok = req_be ? be_ok : take_ok[req_class];
 
   // Die credits, round robin over the lossless classes that qualify
-  wire    [PAL_LOSSLESS-1:0] die_req;
-  wire    [PAL_LOSSLESS-1:0] die_grant;
-  wire                       die_found;
-  reg     [ PAL_CLASS_W-1:0] die_class;
-  integer                    c;
+  wire [PAL_LOSSLESS-1:0] die_req;
+  wire [PAL_LOSSLESS-1:0] die_grant;
+  wire                    die_found;
+  reg  [ PAL_CLASS_W-1:0] die_class;
 
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
-      assign die_ok[g] = within_min[g] ? sum_room : share_ok[g];
-      assign die_req[g] = !min_cycle && !req_valid && die_ok[g] &&
-          (out_cred[g] < cfg_cap[g*UW+:UW]);
+      wire die_ok = within_one[g] ? sum_room : share_ok[g];
+      assign die_req[g] = !req_valid && !min_diff[g] && die_ok && (out_cred[g] < cfg_cap[g*UW+:UW]);
       assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
     end
   endgenerate
@@ -166,97 +173,153 @@ module pal_adm_acct (
     end
   end
 
-  // The one grant of this cycle
-  wire                   grant_valid = req_take || die_found;
-  wire [PAL_CLASS_W-1:0] grant_class = req_take ? req_class : die_class;
-  wire                   grant_be = req_take && req_be;
-  wire [         UW-1:0] grant_cells = grant_be ? be_max : {{(UW - 1) {1'b0}}, 1'b1};
-  wire [           UW:0] grant_cost = grant_be ? be_cost : {{UW{1'b0}}, !within_min[grant_class]};
-
-  // Pending frees and returns, applied one class per cycle
-  wire [PAL_CLASSES-1:0] apply_req;
-  wire [PAL_CLASSES-1:0] apply_grant;
-  wire                   apply_found;
-  wire                   apply_valid = apply_found && !min_cycle;
-  reg  [PAL_CLASS_W-1:0] apply_class;
-
+  // Each class after its frees, and after a minimum change
+  wire [OW-1:0] over_freed[0:PAL_CLASSES-1];
+  wire [UW-1:0] usage_freed[0:PAL_CLASSES-1];
+  wire [OW-1:0] over_min[0:PAL_CLASSES-1];
+  wire [OW-1:0] min_gap[0:PAL_CLASSES-1];
+  wire [PAL_CLASSES-1:0] freed_pos;
+  wire [PAL_CLASSES-1:0] free_drop_one;
+  wire [KW-1:0] free_drop[0:PAL_CLASSES-1];
+  wire [KW-1:0] min_drop[0:PAL_CLASSES-1];
+  wire [UW-1:0] min_gap_pos[0:PAL_CLASSES-1];
   generate
-    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_apply
-      assign apply_req[g] = pend[g] != {UW{1'b0}};
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_freed
+      wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[g]};
+      assign over_freed[g] = over[g] - {1'b0, cut};
+      assign usage_freed[g] = usage[g] - cut;
+      assign min_gap[g] = {1'b0, usage[g]} - {1'b0, cfg_min[g*UW+:UW]};
+      assign over_min[g] = min_gap[g] - {1'b0, cut};
+      assign min_gap_pos[g] = min_gap[g][OW-1] ? {UW{1'b0}} : min_gap[g][UW-1:0];
+      assign freed_pos[g] = !over[g][OW-1] && (over_pos[g] >= cut);
+      // Committed falls by the frees that came out of the shared part
+      assign free_drop_one[g] = over_pos[g] != {UW{1'b0}};
+      assign free_drop[g] = (over_pos[g] < cut) ? over_pos[g][KW-1:0] : frees[g];
+      assign min_drop[g] = (min_gap_pos[g] < cut) ? min_gap_pos[g][KW-1:0] : frees[g];
     end
   endgenerate
 
-  pal_rr_arb #(
-      .N(PAL_CLASSES)
-  ) u_apply_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (apply_req),
-      .advance    (!min_cycle),
-      .grant      (apply_grant),
-      .grant_valid(apply_found)
-  );
+  // Committed change of the two free classes; a class whose minimum changes
+  // is counted whole in the minimum term instead
+  wire a_in_min = min_pick[rp_free_class];
+  wire b_in_min = min_pick[pk_free_class];
+  wire [KW-1:0] drop_a = a_in_min ? {KW{1'b0}} : free_drop[rp_free_class];
+  wire drop_b = pk_free_valid && !pk_same && !b_in_min && free_drop_one[pk_free_class];
 
+  // Committed change of the class whose minimum changes, taken at the new
+  // minimum before its frees so the frees only cost a small correction
+  reg [UW-1:0] min_old;
+  reg [UW-1:0] min_old_pos;
+  reg [UW-1:0] min_new;
+  reg [UW-1:0] min_new_pos;
+  reg [KW-1:0] min_new_drop;
   always @(*) begin
-    apply_class = {PAL_CLASS_W{1'b0}};
+    min_old = {UW{1'b0}};
+    min_old_pos = {UW{1'b0}};
+    min_new = {UW{1'b0}};
+    min_new_pos = {UW{1'b0}};
+    min_new_drop = {KW{1'b0}};
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
-      if (apply_grant[c]) apply_class = c[PAL_CLASS_W-1:0];
+      min_old = min_old | (min_prev[c] & {UW{min_pick[c]}});
+      min_old_pos = min_old_pos | (over_pos[c] & {UW{min_pick[c]}});
+      min_new = min_new | (cfg_min[c*UW+:UW] & {UW{min_pick[c]}});
+      min_new_pos = min_new_pos | (min_gap_pos[c] & {UW{min_pick[c]}});
+      min_new_drop = min_new_drop | (min_drop[c] & {KW{min_pick[c]}});
     end
   end
 
-  // Committed change of the applied class, alone or with a grant of its own
-  wire [UW-1:0] apply_cells = pend[apply_class];
-  wire [UW-1:0] apply_pos = over_pos[apply_class];
-  wire [OW:0] apply_over = {over[apply_class][OW-1], over[apply_class]} - {1'b0, apply_cells};
-  wire [OW:0] apply_over_one = apply_over + {{OW{1'b0}}, 1'b1};
-  wire [OW:0] apply_over_be = apply_over + {1'b0, be_max};
-  wire [UW:0] apply_kept = apply_over[OW] ? {(UW + 1) {1'b0}} : apply_over[UW:0];
-  wire [UW:0] apply_kept_one = apply_over_one[OW] ? {(UW + 1) {1'b0}} : apply_over_one[UW:0];
-  wire [UW:0] apply_kept_be = apply_over_be[OW] ? {(UW + 1) {1'b0}} : apply_over_be[UW:0];
-  wire same_class = grant_valid && apply_valid && (grant_class == apply_class);
+  // Candidates for the admit-stage class, formed before the grant is known.
+  // Its frees are already in the free terms, so each candidate adds the
+  // effect of the grant or return and corrects the frees by at most five.
+  wire [KW-1:0] req_frees = frees[req_class];
+  wire [UW-1:0] req_cut = {{(UW - KW) {1'b0}}, req_frees};
+  wire [UW-1:0] req_pos = over_pos[req_class];
+  wire [UW:0] req_top_be = over_be[OW] ? {(UW + 1) {1'b0}} : over_be[UW:0];
+  wire [UW:0] req_left = {1'b0, req_pos} - {1'b0, ret_amount};
+  wire [UW-1:0] req_top_ret = req_left[UW] ? {UW{1'b0}} : req_left[UW-1:0];
+  wire [KW-1:0] req_drop = free_drop[req_class];
+  wire [KW-1:0] req_drop_be = (req_top_be < {1'b0, req_cut}) ? req_top_be[KW-1:0] : req_frees;
+  wire [KW-1:0] req_drop_ret = (req_top_ret < req_cut) ? req_top_ret[KW-1:0] : req_frees;
 
-  // Usage of the class whose minimum changes
-  wire [OW-1:0] min_over_next = {1'b0, usage[min_class]} - {1'b0, cfg_min[min_class*UW+:UW]};
-  wire [UW-1:0] min_pos_next = min_over_next[OW-1] ? {UW{1'b0}} : min_over_next[UW-1:0];
+  wire [OW-1:0] req_over_be = req_over + {1'b0, cfg_be_max} - {1'b0, req_cut};
+  wire [OW-1:0] req_over_one = req_over + {{UW{1'b0}}, 1'b1} - {1'b0, req_cut};
+  wire [OW-1:0] req_over_ret = req_over - {1'b0, ret_amount} - {1'b0, req_cut};
+  wire [UW-1:0] req_usage = usage[req_class];
+  wire [UW-1:0] req_usage_be = req_usage + cfg_be_max - req_cut;
+  wire [UW-1:0] req_usage_one = req_usage + {{(UW - 1) {1'b0}}, 1'b1} - req_cut;
+  wire [UW-1:0] req_usage_ret = req_usage - ret_amount - req_cut;
 
-  reg [TW-1:0] commit_delta;
+  // Grant and return events of this cycle. A best-effort packet of one
+  // cell takes its reservation and returns all but one cell at once, so it
+  // counts as a single cell.
+  wire req_big = req_take && req_be && !ret_valid;
+  wire req_one = req_take && (!req_be || ret_valid);
+  wire req_ret = ret_valid && !req_take;
+  wire req_changes = req_big || req_one || req_ret;
+  wire req_rise = freed_pos[req_class];
+  wire die_rise = freed_pos[die_class];
+
+  // Free pool and usage sum before any grant or return
+  wire [TW-1:0] pool_base = free_pool + {{(TW - KW) {1'b0}}, drop_a} +
+      {{(TW - 1) {1'b0}}, drop_b} + {{(TW - UW) {1'b0}}, min_old} +
+      {{(TW - UW) {1'b0}}, min_old_pos} + {{(TW - KW) {1'b0}}, min_new_drop} -
+      {{(TW - UW) {1'b0}}, min_new} - {{(TW - UW) {1'b0}}, min_new_pos};
+  wire [UW-1:0] sum_base = sum_used - sum_frees;
+
+  // Every outcome, picked once the grant is known
+  wire [TW-1:0] pool_big = pool_base - {{(TW - UW - 1) {1'b0}}, req_top_be} +
+      {{(TW - UW) {1'b0}}, req_pos} + {{(TW - KW) {1'b0}}, req_drop_be} -
+      {{(TW - KW) {1'b0}}, req_drop};
+  wire [TW-1:0] pool_less = pool_base - {{(TW - 1) {1'b0}}, 1'b1};
+  wire [TW-1:0] pool_ret = pool_base + {{(TW - UW) {1'b0}}, req_pos} -
+      {{(TW - UW) {1'b0}}, req_top_ret} + {{(TW - KW) {1'b0}}, req_drop_ret} -
+      {{(TW - KW) {1'b0}}, req_drop};
+  wire [TW-1:0] pool_ret_less = pool_ret - {{(TW - 1) {1'b0}}, 1'b1};
+  wire [UW-1:0] sum_big = sum_used - sum_frees + cfg_be_max;
+  wire [UW-1:0] sum_one = sum_used - sum_frees + {{(UW - 1) {1'b0}}, 1'b1};
+  wire [UW-1:0] sum_ret = sum_used - sum_frees - ret_amount;
+  wire [UW-1:0] sum_ret_one = sum_ret + {{(UW - 1) {1'b0}}, 1'b1};
+
+  wire one_rise = (req_one && req_rise) || (die_found && die_rise);
+
+  reg [TW-1:0] pool_next;
+  reg [UW-1:0] sum_next;
   always @(*) begin
-    if (min_cycle) begin
-      commit_delta = {{(TW - UW) {1'b0}}, cfg_min[min_class*UW+:UW]} -
-          {{(TW - UW) {1'b0}}, min_used[min_class]} + {{(TW - UW) {1'b0}}, min_pos_next} -
-          {{(TW - UW) {1'b0}}, over_pos[min_class]};
-    end else if (same_class) begin
-      commit_delta = {{(TW - UW - 1) {1'b0}}, grant_be ? apply_kept_be : apply_kept_one} -
-          {{(TW - UW) {1'b0}}, apply_pos};
+    if (req_big) begin
+      pool_next = pool_big;
+      sum_next  = sum_big;
+    end else if (req_ret) begin
+      pool_next = (die_found && die_rise) ? pool_ret_less : pool_ret;
+      sum_next  = die_found ? sum_ret_one : sum_ret;
     end else begin
-      commit_delta = (grant_valid ? {{(TW - UW - 1) {1'b0}}, grant_cost} : {TW{1'b0}}) +
-          (apply_valid ? ({{(TW - UW - 1) {1'b0}}, apply_kept} -
-           {{(TW - UW) {1'b0}}, apply_pos}) : {TW{1'b0}});
+      pool_next = one_rise ? pool_less : pool_base;
+      sum_next  = (req_one || die_found) ? sum_one : sum_base;
     end
   end
-
-  // Frees and returns arriving this cycle
-  reg [2:0] rp_freed;
-  always @(*) begin
-    rp_freed = 3'd0;
-    for (c = 0; c < 4; c = c + 1) begin
-      rp_freed = rp_freed + {2'b00, rp_free_valid[c]};
-    end
-  end
-
-  // Totals
-  wire [UW-1:0] sum_add = grant_valid ? grant_cells : {UW{1'b0}};
-  wire [UW-1:0] sum_sub = apply_valid ? apply_cells : {UW{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_used  <= {UW{1'b0}};
-      committed <= COMMIT_RST;
       free_pool <= FREE_RST;
     end else begin
-      sum_used  <= sum_used + sum_add - sum_sub;
-      committed <= committed + commit_delta;
-      free_pool <= free_pool - commit_delta;
+      sum_used  <= sum_next;
+      free_pool <= pool_next;
+    end
+  end
+
+  // Usage of the admit-stage class after its event
+  reg [OW-1:0] req_over_next;
+  reg [UW-1:0] req_usage_next;
+  always @(*) begin
+    if (req_big) begin
+      req_over_next  = req_over_be;
+      req_usage_next = req_usage_be;
+    end else if (req_one) begin
+      req_over_next  = req_over_one;
+      req_usage_next = req_usage_one;
+    end else begin
+      req_over_next  = req_over_ret;
+      req_usage_next = req_usage_ret;
     end
   end
 
@@ -264,36 +327,46 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
-      wire grant_here = grant_valid && (grant_class == cls);
-      wire apply_here = apply_valid && (apply_class == cls);
-      wire min_here = min_cycle && (min_class == cls);
-      wire [UW-1:0] add = grant_here ? grant_cells : {UW{1'b0}};
-      wire [UW-1:0] sub = apply_here ? pend[g] : {UW{1'b0}};
-      wire [OW-1:0] over_next = min_here ? min_over_next : (over[g] + {1'b0, add} - {1'b0, sub});
-      wire [UW-1:0] arrive = ((rp_free_class == cls) ? {{(UW - 3) {1'b0}}, rp_freed} : {UW{1'b0}}) +
-          ((pk_free_valid && (pk_free_class == cls)) ? {{(UW - 1) {1'b0}}, 1'b1} : {UW{1'b0}}) +
-          ((ret_valid && (ret_class == cls)) ? ret_amount : {UW{1'b0}});
+      wire min_here = min_pick[g];
+      wire req_here = req_changes && (req_class == cls);
+      wire die_here = die_found && (die_class == cls);
+      reg [OW-1:0] over_next;
+      reg [UW-1:0] usage_next;
+
+      always @(*) begin
+        if (min_here) begin
+          over_next  = over_min[g];
+          usage_next = usage_freed[g];
+        end else if (req_here) begin
+          over_next  = req_over_next;
+          usage_next = req_usage_next;
+        end else if (die_here) begin
+          over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
+          usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
+        end else begin
+          over_next  = over_freed[g];
+          usage_next = usage_freed[g];
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           usage[g]    <= {UW{1'b0}};
           over[g]     <= OVER_RST;
           over_pos[g] <= {UW{1'b0}};
-          min_used[g] <= PAL_RST_MIN;
-          pend[g]     <= {UW{1'b0}};
+          min_prev[g] <= PAL_RST_MIN;
         end else begin
-          usage[g]    <= usage[g] + add - sub;
+          usage[g]    <= usage_next;
           over[g]     <= over_next;
           over_pos[g] <= over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
-          if (min_here) min_used[g] <= cfg_min[g*UW+:UW];
-          pend[g] <= (apply_here ? {UW{1'b0}} : pend[g]) + arrive;
+          if (min_here) min_prev[g] <= cfg_min[g*UW+:UW];
         end
       end
     end
 
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_cred
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
-      wire issue = die_found && !req_take && die_grant[g];
+      wire issue = die_found && die_grant[g];
       wire spend = use_valid && (use_class == cls);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) out_cred[g] <= {UW{1'b0}};
@@ -308,7 +381,7 @@ module pal_adm_acct (
       die_credit_valid <= 1'b0;
       die_credit_class <= {PAL_CLASS_W{1'b0}};
     end else begin
-      die_credit_valid <= die_found && !req_take;
+      die_credit_valid <= die_found;
       die_credit_class <= die_class;
     end
   end

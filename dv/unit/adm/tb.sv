@@ -12,36 +12,36 @@ module tb;
   logic clk = 0;
   always #1 clk = ~clk;
 
-  logic                          rst_n;
-  logic                          s_axis_tvalid;
-  logic                          s_axis_tready;
-  logic [                 511:0] s_axis_tdata;
-  logic [                   2:0] s_axis_tid;
-  logic                          s_axis_tlast;
-  logic                          die_credit_valid;
-  logic [                   2:0] die_credit_class;
-  logic [                  95:0] lk_cfg_min;
-  logic [                  23:0] lk_cfg_alpha;
-  logic [                  95:0] lk_cfg_cap;
-  logic [                  11:0] lk_cfg_be_max;
-  logic                          pk_deq_valid;
-  logic [                   2:0] pk_deq_class;
-  logic [                   2:0] pk_deq_count;
-  logic                          pk_rd_valid;
-  logic [            CELL_W-1:0] pk_rd_cell;
-  logic                          pk_free_valid;
-  logic [            CELL_W-1:0] pk_free_cell;
-  logic [                   2:0] pk_free_class;
-  logic [                   3:0] rp_free_valid;
-  logic [          4*CELL_W-1:0] rp_free_cell;
-  logic [                   2:0] rp_free_class;
-  logic [                  31:0] adm_q_count;
-  logic [CLASSES*4*CELL_W-1:0]   adm_q_cell;
-  logic [                  31:0] adm_q_eop;
-  logic [                 511:0] adm_rd_data;
-  logic                          adm_be_drop;
-  logic                          adm_oversize;
-  logic                          adm_credit_err;
+  logic                        rst_n;
+  logic                        s_axis_tvalid;
+  logic                        s_axis_tready;
+  logic [               511:0] s_axis_tdata;
+  logic [                 2:0] s_axis_tid;
+  logic                        s_axis_tlast;
+  logic                        die_credit_valid;
+  logic [                 2:0] die_credit_class;
+  logic [                95:0] lk_cfg_min;
+  logic [                23:0] lk_cfg_alpha;
+  logic [                95:0] lk_cfg_cap;
+  logic [                11:0] lk_cfg_be_max;
+  logic                        pk_deq_valid;
+  logic [                 2:0] pk_deq_class;
+  logic [                 2:0] pk_deq_count;
+  logic                        pk_rd_valid;
+  logic [          CELL_W-1:0] pk_rd_cell;
+  logic                        pk_free_valid;
+  logic [          CELL_W-1:0] pk_free_cell;
+  logic [                 2:0] pk_free_class;
+  logic [                 3:0] rp_free_valid;
+  logic [        4*CELL_W-1:0] rp_free_cell;
+  logic [                 2:0] rp_free_class;
+  logic [                31:0] adm_q_count;
+  logic [CLASSES*4*CELL_W-1:0] adm_q_cell;
+  logic [                31:0] adm_q_eop;
+  logic [               511:0] adm_rd_data;
+  logic                        adm_be_drop;
+  logic                        adm_oversize;
+  logic                        adm_credit_err;
 
   pal_adm u_adm (
       .clk             (clk),
@@ -92,7 +92,7 @@ module tb;
   // Cell contents follow from class, packet and beat, so nothing is stored
   function automatic logic [511:0] cell_data(int c, int pkt, int beat);
     logic [511:0] d;
-    logic [31:0] h;
+    logic [ 31:0] h;
     h = 32'h9E3779B9 * (c + 1) ^ (pkt * 32'h85EBCA6B) ^ (beat * 32'hC2B2AE35);
     d[31:0] = c;
     d[63:32] = pkt;
@@ -107,53 +107,54 @@ module tb;
   endfunction
 
   // Die side source, one packet stream per class
-  int  src_pkt      [CLASSES];
-  int  src_beat     [CLASSES];
-  int  src_len      [CLASSES];
-  int  src_rate     [CLASSES];
-  int  src_max_len  [CLASSES];
-  int  die_credits  [CLASSES];
-  bit  src_uncredited[CLASSES];
-  int  gap_rate;
-  bit  src_hold;
-  int  beats_in     [CLASSES];
-  int  credit_total [CLASSES];
-  bit  beat_pending;
-  int  pending_class;
+  int         src_pkt       [CLASSES];
+  int         src_beat      [CLASSES];
+  int         src_len       [CLASSES];
+  int         src_rate      [CLASSES];
+  int         src_max_len   [CLASSES];
+  int         die_credits   [CLASSES];
+  bit         src_uncredited[CLASSES];
+  int         gap_rate;
+  bit         src_hold;
+  int         beats_in      [CLASSES];
+  int         credit_total  [CLASSES];
+  bit         beat_pending;
+  int         pending_class;
 
   // Expected delivery per class
-  int  exp_pkt      [CLASSES][$];
-  int  exp_len      [CLASSES][$];
-  int  exp_limit    [CLASSES][$];
-  int  next_beat    [CLASSES];
-  int  drops_seen;
-  int  cuts_seen;
-  int  drops_counted;
-  int  cuts_counted;
-  int  credit_errs;
-  int  delivered    [CLASSES];
+  int         exp_pkt       [CLASSES] [$];
+  int         exp_len       [CLASSES] [$];
+  int         exp_limit     [CLASSES] [$];
+  int         next_beat     [CLASSES];
+  int         drops_seen;
+  int         cuts_seen;
+  int         drops_counted;
+  int         cuts_counted;
+  int         credit_errs;
+  int         delivered     [CLASSES];
 
   // Packer model
-  bit  pk_run;
-  int  pk_rate;
-  int  pk_mode;
-  int  pk_focus;
-  int  pk_wait;
-  int  last_deq;
-  int  deq_short;
-  int  deq_loaded;
-  int  rd_cell_q    [$];
-  int  rd_class_q   [$];
-  bit  rd_eop_q     [$];
-  int  fly_cell     [$];
-  int  fly_class    [$];
-  bit  fly_eop      [$];
-  int  fly_due      [$];
-  int  free_cell_q  [$];
-  int  free_class_q [$];
-  int  free_due_q   [$];
-  int  free_delay;
-  bit  deq_pending;
+  bit         pk_run;
+  logic [7:0] pk_mask;
+  int         pk_rate;
+  int         pk_mode;
+  int         pk_focus;
+  int         pk_wait;
+  int         last_deq;
+  int         deq_short;
+  int         deq_loaded;
+  int         rd_cell_q     [      $];
+  int         rd_class_q    [      $];
+  bit         rd_eop_q      [      $];
+  int         fly_cell      [      $];
+  int         fly_class     [      $];
+  bit         fly_eop       [      $];
+  int         fly_due       [      $];
+  int         free_cell_q   [      $];
+  int         free_class_q  [      $];
+  int         free_due_q    [      $];
+  int         free_delay;
+  bit         deq_pending;
 
   task automatic reset_models();
     for (int c = 0; c < CLASSES; c++) begin
@@ -192,7 +193,7 @@ module tb;
     s_axis_tid <= c[2:0];
     s_axis_tdata <= cell_data(c, src_pkt[c], src_beat[c]);
     s_axis_tlast <= (src_beat[c] == src_len[c] - 1);
-    beat_pending = 1;
+    beat_pending  = 1;
     pending_class = c;
     if (c < LOSSLESS && die_credits[c] > 0) die_credits[c]--;
   endtask
@@ -214,13 +215,19 @@ module tb;
       check(0, $sformatf("class %0d delivered packet %0d beat %0d unexpectedly", c, pkt, beat));
       return;
     end
-    check(pkt == exp_pkt[c][0] && beat == next_beat[c],
-          $sformatf("class %0d delivered packet %0d beat %0d, expected packet %0d beat %0d", c, pkt,
-                    beat, exp_pkt[c][0], next_beat[c]));
+    check(pkt == exp_pkt[c][0] && beat == next_beat[c], $sformatf(
+          "class %0d delivered packet %0d beat %0d, expected packet %0d beat %0d",
+          c,
+          pkt,
+          beat,
+          exp_pkt[c][0],
+          next_beat[c]
+          ));
     check(data === cell_data(c, pkt, beat), $sformatf("class %0d cell data corrupted", c));
     begin
       int last = (exp_len[c][0] < exp_limit[c][0] ? exp_len[c][0] : exp_limit[c][0]) - 1;
-      check(eop == (beat == last), $sformatf("class %0d packet %0d beat %0d EOP %0d", c, pkt, beat, eop));
+      check(eop == (beat == last), $sformatf(
+            "class %0d packet %0d beat %0d EOP %0d", c, pkt, beat, eop));
       if (beat == last) begin
         if (exp_len[c][0] > exp_limit[c][0]) cuts_seen++;
         void'(exp_pkt[c].pop_front());
@@ -238,8 +245,8 @@ module tb;
     cycle++;
     if (!rst_n) begin
       s_axis_tvalid <= 1'b0;
-      pk_deq_valid <= 1'b0;
-      pk_rd_valid <= 1'b0;
+      pk_deq_valid  <= 1'b0;
+      pk_rd_valid   <= 1'b0;
       pk_free_valid <= 1'b0;
       rp_free_valid <= '0;
     end else begin
@@ -312,15 +319,16 @@ module tb;
       // A lossless class sends only against a credit unless told otherwise
       if (c < LOSSLESS && die_credits[c] == 0 && !src_uncredited[c]) allowed = 0;
       // Keep a started packet going ahead of new ones
-      if (src_beat[c] != 0 && c < LOSSLESS && die_credits[c] == 0 && !src_uncredited[c]) allowed = 0;
+      if (src_beat[c] != 0 && c < LOSSLESS && die_credits[c] == 0 && !src_uncredited[c])
+        allowed = 0;
       if (allowed) choices.push_back(c);
     end
-    if (choices.size() > 0) present(choices[$urandom_range(choices.size() - 1)]);
+    if (choices.size() > 0) present(choices[$urandom_range(choices.size()-1)]);
   endtask
 
   task automatic drive_packer();
-    pk_deq_valid <= 1'b0;
-    pk_rd_valid <= 1'b0;
+    pk_deq_valid  <= 1'b0;
+    pk_rd_valid   <= 1'b0;
     pk_free_valid <= 1'b0;
     rp_free_valid <= '0;
 
@@ -332,7 +340,7 @@ module tb;
           int start = $urandom_range(CLASSES - 1);
           for (int i = 0; i < CLASSES; i++) begin
             int k = (start + i) % CLASSES;
-            if (k != last_deq && adm_q_count[k*4+:4] != 0) begin
+            if (k != last_deq && pk_mask[k] && adm_q_count[k*4+:4] != 0) begin
               c = k;
               break;
             end
@@ -348,8 +356,8 @@ module tb;
             deq_loaded++;
             if (adm_q_count[c*4+:4] < 4) begin
               deq_short++;
-              check(0, $sformatf("class %0d head cache has %0d cells under load", c,
-                                 adm_q_count[c*4+:4]));
+              check(0, $sformatf(
+                    "class %0d head cache has %0d cells under load", c, adm_q_count[c*4+:4]));
             end
           end
           if (adm_q_count[c*4+:4] == 0) c = -1;
@@ -369,7 +377,7 @@ module tb;
     // One read per cycle
     if (rd_cell_q.size() > 0) begin
       pk_rd_valid <= 1'b1;
-      pk_rd_cell <= rd_cell_q[0][CELL_W-1:0];
+      pk_rd_cell  <= rd_cell_q[0][CELL_W-1:0];
       fly_cell.push_back(rd_cell_q[0]);
       fly_class.push_back(rd_class_q[0]);
       fly_eop.push_back(rd_eop_q[0]);
@@ -393,7 +401,7 @@ module tb;
       end
       if (free_cell_q.size() > 0 && free_due_q[0] <= cycle && $urandom_range(1) == 0) begin
         pk_free_valid <= 1'b1;
-        pk_free_cell <= free_cell_q[0][CELL_W-1:0];
+        pk_free_cell  <= free_cell_q[0][CELL_W-1:0];
         pk_free_class <= free_class_q[0][2:0];
         void'(free_cell_q.pop_front());
         void'(free_class_q.pop_front());
@@ -408,8 +416,24 @@ module tb;
     @(negedge clk);
   endtask
 
+  // Minimums change one class per cycle, as register writes do
   task automatic set_min(int c, int v);
+    @(negedge clk);
     lk_cfg_min[c*12+:12] = v[11:0];
+  endtask
+
+  function automatic int class_usage(int c);
+    return u_adm.u_pal_adm_chk.held[c] + die_credits[c];
+  endfunction
+
+  // Wait for a class to hold at least n cells, counting credits at the die
+  task automatic wait_usage(int c, int n, int limit, string what);
+    int t0 = cycle;
+    while (class_usage(c) < n && cycle - t0 < limit) @(negedge clk);
+    $display("adm: %s: class %0d holds %0d cells after %0d cycles", what, c, class_usage(c),
+             cycle - t0);
+    check(class_usage(c) >= n, $sformatf(
+          "%s: class %0d reached %0d of %0d cells", what, c, class_usage(c), n));
   endtask
 
   function automatic bit src_idle(int c);
@@ -442,16 +466,23 @@ module tb;
 
   task automatic check_drained(string phase);
     for (int c = 0; c < CLASSES; c++) begin
-      check(exp_pkt[c].size() == 0 && next_beat[c] == 0,
-            $sformatf("%s: class %0d still owes %0d packets (next beat %0d, source beat %0d, %0d credits, %0d cached)",
-                      phase, c, exp_pkt[c].size(), next_beat[c], src_beat[c], die_credits[c],
-                      adm_q_count[c*4+:4]));
+      check(exp_pkt[c].size() == 0 && next_beat[c] == 0, $sformatf(
+            "%s: class %0d still owes %0d packets (next beat %0d, source beat %0d, %0d credits, %0d cached)",
+            phase,
+            c,
+            exp_pkt[c].size(),
+            next_beat[c],
+            src_beat[c],
+            die_credits[c],
+            adm_q_count[c*4+:4]
+            ));
     end
-    check(drops_seen == drops_counted, $sformatf("%s: %0d packets dropped, %0d drop events", phase,
-                                                 drops_seen, drops_counted));
-    check(cuts_seen == cuts_counted, $sformatf("%s: %0d packets cut, %0d oversize events", phase,
-                                               cuts_seen, cuts_counted));
-    check(u_adm.store_free_count == POOL - u_adm.u_pal_adm_chk.held_total, "free count after drain");
+    check(drops_seen == drops_counted, $sformatf(
+          "%s: %0d packets dropped, %0d drop events", phase, drops_seen, drops_counted));
+    check(cuts_seen == cuts_counted, $sformatf(
+          "%s: %0d packets cut, %0d oversize events", phase, cuts_seen, cuts_counted));
+    check(u_adm.store_free_count == POOL - u_adm.u_pal_adm_chk.held_total,
+          "free count after drain");
   endtask
 
   task automatic do_reset();
@@ -491,7 +522,7 @@ module tb;
     rp_free_cell = 0;
     rp_free_class = 0;
     for (int c = 0; c < CLASSES; c++) begin
-      set_min(c, 64);
+      lk_cfg_min[c*12+:12] = 12'd64;
       lk_cfg_alpha[c*3+:3] = 3'd3;
       lk_cfg_cap[c*12+:12] = 12'd64;
       src_rate[c] = 0;
@@ -505,6 +536,7 @@ module tb;
     gap_rate = 20;
     src_hold = 0;
     pk_run = 1;
+    pk_mask = 8'hFF;
     pk_rate = 80;
     pk_mode = 0;
     pk_focus = 0;
@@ -643,9 +675,12 @@ module tb;
       cycles(500);
       drain(1000);
       src_uncredited[2] = 0;
-      check(credit_errs - before_err == (beats_in[2] - before_in) - credits_at_die,
-            $sformatf("%0d credit errors for %0d beats against %0d credits", credit_errs - before_err,
-                      beats_in[2] - before_in, credits_at_die));
+      check(credit_errs - before_err == (beats_in[2] - before_in) - credits_at_die, $sformatf(
+            "%0d credit errors for %0d beats against %0d credits",
+            credit_errs - before_err,
+            beats_in[2] - before_in,
+            credits_at_die
+            ));
       $display("adm: %0d credit errors", credit_errs - before_err);
       lk_cfg_cap[2*12+:12] = 64;
       settle_drops();
@@ -659,10 +694,10 @@ module tb;
     set_min(0, 1024);
     gap_rate = 0;
     cycles(600);
-    pk_mode = 1;
+    pk_mode  = 1;
     pk_focus = 0;
-    pk_wait = 0;
-    pk_run = 1;
+    pk_wait  = 0;
+    pk_run   = 1;
     cycles(3000);
     pk_mode = 0;
     drain(5000);
@@ -682,7 +717,7 @@ module tb;
     cycles(1600);
     pk_mode = 2;
     pk_wait = 0;
-    pk_run = 1;
+    pk_run  = 1;
     cycles(3000);
     pk_mode = 0;
     drain(6000);
@@ -692,6 +727,96 @@ module tb;
     for (int c = 0; c < CLASSES; c++) set_min(c, 64);
     lk_cfg_be_max = 12'd32;
     gap_rate = 20;
+
+    $display("adm: minimum writes under traffic, frees in the same cycles");
+    free_delay = 6;
+    gap_rate   = 5;
+    for (int c = 0; c < CLASSES; c++) src_rate[c] = 50;
+    src_max_len[6] = 20;
+    src_max_len[7] = 20;
+    repeat (1500) begin
+      automatic int c = $urandom_range(CLASSES - 1);
+      set_min(c, ($urandom_range(3) == 0) ? 0 : $urandom_range(300));
+      cycles($urandom_range(3));
+    end
+    for (int c = 0; c < CLASSES; c++) set_min(c, 64);
+    drain(3000);
+    settle_drops();
+    check_drained("minimum writes");
+    $display(
+        "adm: %0d cycles with a free and a grant of one class, %0d with a free and a minimum write",
+        u_adm.u_pal_adm_chk.n_free_grant, u_adm.u_pal_adm_chk.n_free_min);
+    check(u_adm.u_pal_adm_chk.n_free_grant > 0, "no free met a grant of its class");
+    check(u_adm.u_pal_adm_chk.n_free_min > 0, "no free met a minimum write of its class");
+    check(u_adm.u_pal_adm_chk.n_grant_min > 0, "no grant met a minimum write");
+    free_delay = 40;
+
+    $display("adm: minimum of class 0 raised and lowered under a best-effort flood");
+    gap_rate = 0;
+    pk_mask = 8'hC0;
+    src_rate[0] = 100;
+    src_rate[6] = 100;
+    src_rate[7] = 100;
+    src_max_len[6] = 40;
+    src_max_len[7] = 40;
+    lk_cfg_cap[0*12+:12] = 12'd128;
+    wait_usage(0, 64, 3000, "flood, minimum 64");
+    set_min(0, 1024);
+    wait_usage(0, 1024, 12000, "flood, minimum raised to 1024");
+    set_min(0, 16);
+    cycles(1500);
+    set_min(0, 1536);
+    wait_usage(0, 1536, 12000, "flood, minimum raised to 1536");
+    set_min(0, 0);
+    cycles(1500);
+    set_min(0, 64);
+    pk_mask = 8'hFF;
+    lk_cfg_cap[0*12+:12] = 12'd64;
+    gap_rate = 20;
+    drain(6000);
+    settle_drops();
+    check_drained("minimum under flood");
+
+    $display("adm: best-effort flood while class 0 sits at its minimum");
+    set_min(0, 256);
+    for (int c = 1; c < CLASSES; c++) set_min(c, 0);
+    lk_cfg_alpha[6*3+:3] = 3'd7;
+    lk_cfg_alpha[7*3+:3] = 3'd7;
+    lk_cfg_be_max = 12'd64;
+    gap_rate = 0;
+    pk_mask = 8'hC0;
+    pk_rate = 30;
+    src_rate[0] = 100;
+    src_rate[6] = 100;
+    src_rate[7] = 100;
+    wait_usage(0, 256, 4000, "class 0 fills its minimum");
+    src_rate[0] = 0;
+    begin
+      automatic int pairs = u_adm.u_pal_adm_chk.n_be_pair;
+      cycles(2000);
+      $display("adm: %0d reservations by one best-effort class right after the other",
+               u_adm.u_pal_adm_chk.n_be_pair - pairs);
+      check(u_adm.u_pal_adm_chk.n_be_pair > pairs, "no back-to-back reservations in the flood");
+    end
+    pk_mask = 8'hC1;
+    begin
+      automatic int t0 = cycle;
+      while (u_adm.u_pal_adm_chk.held[0] != 0 && cycle - t0 < 4000) @(negedge clk);
+      check(u_adm.u_pal_adm_chk.held[0] == 0, "class 0 did not drain");
+    end
+    pk_mask = 8'hC0;
+    src_rate[0] = 100;
+    wait_usage(0, 256, 2500, "class 0 refills its minimum against the flood");
+    for (int c = 0; c < CLASSES; c++) set_min(c, 64);
+    lk_cfg_alpha[6*3+:3] = 3'd3;
+    lk_cfg_alpha[7*3+:3] = 3'd3;
+    pk_mask = 8'hFF;
+    pk_rate = 80;
+    gap_rate = 20;
+    drain(6000);
+    settle_drops();
+    check_drained("flood at the minimum");
+    lk_cfg_be_max = 12'd32;
 
     $display("adm: reset in mid-traffic");
     for (int c = 0; c < CLASSES; c++) src_rate[c] = 60;
@@ -705,8 +830,25 @@ module tb;
     settle_drops();
     check_drained("after reset");
 
-    for (int c = 0; c < CLASSES; c++) $display("adm: class %0d, %0d beats in, %0d delivered, %0d credits", c,
-                                                  beats_in[c], delivered[c], credit_total[c]);
+    $display("adm: events met: %0d free and grant, %0d free and minimum, %0d grant and minimum",
+             u_adm.u_pal_adm_chk.n_free_grant, u_adm.u_pal_adm_chk.n_free_min,
+             u_adm.u_pal_adm_chk.n_grant_min);
+    $display(
+        "adm: %0d two-class frees, %0d four-cell frees, %0d returns with a die credit, %0d held beats",
+        u_adm.u_pal_adm_chk.n_two_frees, u_adm.u_pal_adm_chk.n_four_frees,
+        u_adm.u_pal_adm_chk.n_ret_die, u_adm.u_pal_adm_chk.n_held);
+    check(u_adm.u_pal_adm_chk.n_two_frees > 0, "no cycle freed cells of two classes");
+    check(u_adm.u_pal_adm_chk.n_four_frees > 0, "no cycle freed four cells of one class");
+    check(u_adm.u_pal_adm_chk.n_ret_die > 0, "no return met a die credit");
+    check(u_adm.u_pal_adm_chk.n_held > 0, "no beat waited for a minimum change");
+    for (int c = 0; c < CLASSES; c++)
+    $display(
+        "adm: class %0d, %0d beats in, %0d delivered, %0d credits",
+        c,
+        beats_in[c],
+        delivered[c],
+        credit_total[c]
+    );
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS");
     else $display("FAIL");
@@ -714,7 +856,7 @@ module tb;
   end
 
   initial begin
-    #200000;
+    #1000000;
     $fatal(1, "adm test timed out");
   end
 
