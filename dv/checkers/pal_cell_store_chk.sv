@@ -32,6 +32,7 @@ module pal_cell_store_chk #(
   logic dup_free;
   logic bad_alloc;
   int freeing;
+  int freeing_q;
 
   wire wr_fire = wr_valid && wr_ready;
   wire rd_fire = rd_valid && rd_ready;
@@ -52,6 +53,12 @@ module pal_cell_store_chk #(
       end
     end
     bad_alloc = wr_fire && used[wr_cell];
+  end
+
+  // Cells freed last cycle are counted in free_count but not yet offered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) freeing_q <= 0;
+    else freeing_q <= freeing;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,7 +89,7 @@ module pal_cell_store_chk #(
   else $error("pal_cell_store: free_count %0d, cells in use %0d", free_count, used_total);
 
   a_ready_needs_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> free_count != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready |-> int'(free_count) > freeing_q)
   else $error("pal_cell_store: write ready with no free cell");
 
   a_read_latency :
@@ -105,7 +112,8 @@ module pal_cell_store_chk #(
       else $error("pal_cell_store: write placed in the bank being read");
     end else begin : g_write_wins
       a_write_ready_any :
-      assert property (@(posedge clk) disable iff (!rst_n) wr_ready == (free_count != 0))
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_ready == (int'(free_count) > freeing_q))
       else $error("pal_cell_store: receive write refused with a free cell");
 
       a_read_yields :

@@ -15,22 +15,36 @@ module pal_cell_bitmap #(
     output reg  [      ROW_W-1:0] cand_row
 );
 
-  reg     [ ROWS-1:0] free_map;
-  reg     [ ROWS-1:0] freed;
-  reg     [ ROWS-1:0] taken;
-  wire    [ ROWS-1:0] map_keep;
-  wire    [ ROWS-1:0] map_take;
-  wire                keep_found;
-  wire    [ROW_W-1:0] keep_row;
-  wire                take_found;
-  wire    [ROW_W-1:0] take_row;
-  integer             k;
+  reg     [       ROWS-1:0] free_map;
+  reg     [      FREES-1:0] free_valid_s1;
+  reg     [FREES*ROW_W-1:0] free_row_s1;
+  reg     [       ROWS-1:0] freed_s1;
+  reg     [       ROWS-1:0] taken;
+  wire    [       ROWS-1:0] map_keep;
+  wire    [       ROWS-1:0] map_take;
+  wire                      keep_found;
+  wire    [      ROW_W-1:0] keep_row;
+  wire                      take_found;
+  wire    [      ROW_W-1:0] take_row;
+  integer                   k;
 
-  // Decode the rows freed this cycle
+  // Register the frees to keep their decoders out of the search below. A
+  // freed row becomes a candidate one cycle later and counts as free meanwhile.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_valid_s1 <= {FREES{1'b0}};
+    else if (clear) free_valid_s1 <= {FREES{1'b0}};
+    else free_valid_s1 <= free_valid;
+  end
+
+  always @(posedge clk) begin
+    free_row_s1 <= free_row;
+  end
+
+  // Decode the rows freed last cycle
   always @(*) begin
-    freed = {ROWS{1'b0}};
+    freed_s1 = {ROWS{1'b0}};
     for (k = 0; k < FREES; k = k + 1) begin
-      if (free_valid[k]) freed[free_row[k*ROW_W+:ROW_W]] = 1'b1;
+      if (free_valid_s1[k]) freed_s1[free_row_s1[k*ROW_W+:ROW_W]] = 1'b1;
     end
   end
 
@@ -40,8 +54,8 @@ module pal_cell_bitmap #(
   end
 
   // Search both outcomes of the allocation so that it selects late
-  assign map_keep = free_map | freed;
-  assign map_take = (free_map & ~taken) | freed;
+  assign map_keep = free_map | freed_s1;
+  assign map_take = (free_map & ~taken) | freed_s1;
 
   pal_ffs #(
       .N(ROWS),

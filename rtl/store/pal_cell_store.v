@@ -134,7 +134,8 @@ module pal_cell_store #(
     end
   endgenerate
 
-  // Count free cells
+  // Count free cells. A cell freed at the last edge is counted here one
+  // cycle before its bank map offers it for a write.
   reg [CELL_W:0] freed_now;
   integer k;
   always @(*) begin

@@ -65,6 +65,7 @@ module store_env #(
   bit             used     [CELLS];
   logic [511:0]   contents [CELLS];
   int             bank_free[BANKS];
+  int             bank_pending[BANKS];
   int             total_free;
   int             used_list[$];
   logic [511:0]   expect_data[$];
@@ -87,7 +88,10 @@ module store_env #(
 
   task automatic model_reset();
     for (int i = 0; i < CELLS; i++) used[i] = 0;
-    for (int b = 0; b < BANKS; b++) bank_free[b] = ROWS;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_free[b] = ROWS;
+      bank_pending[b] = 0;
+    end
     total_free = CELLS;
     used_list.delete();
     expect_data.delete();
@@ -108,15 +112,25 @@ module store_env #(
     if (rst_n) begin
       int rd_bank;
       bit other_free;
+      bit any_free;
       bit wr_fire;
       int cell_num;
       check(free_count == total_free, $sformatf("free_count %0d, model %0d", free_count, total_free));
 
+      // A cell freed in the last cycle is counted but not yet offered
       rd_bank = rd_cell >> ROW_W;
       other_free = 0;
-      for (int b = 0; b < BANKS; b++) if (bank_free[b] > 0 && !(rd_valid && b == rd_bank)) other_free = 1;
+      any_free = 0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (bank_free[b] > 0) any_free = 1;
+        if (bank_free[b] > 0 && !(rd_valid && b == rd_bank)) other_free = 1;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        bank_free[b] += bank_pending[b];
+        bank_pending[b] = 0;
+      end
       if (WRITE_WINS != 0) begin
-        check(wr_ready == (total_free > 0), "wr_ready differs from any cell free");
+        check(wr_ready == any_free, "wr_ready differs from any cell offered");
       end else begin
         check(wr_ready == other_free, "wr_ready differs from a free cell outside the read bank");
         check(rd_ready == 1'b1, "read refused on the transmit store");
@@ -158,14 +172,17 @@ module store_env #(
         if (free_valid[f]) begin
           cell_num = free_cell[f*CELL_W+:CELL_W];
           used[cell_num] = 0;
-          bank_free[cell_num>>ROW_W]++;
+          bank_pending[cell_num>>ROW_W]++;
           total_free++;
         end
       end
 
       if (clear) begin
         for (int i = 0; i < CELLS; i++) used[i] = 0;
-        for (int b = 0; b < BANKS; b++) bank_free[b] = ROWS;
+        for (int b = 0; b < BANKS; b++) begin
+          bank_free[b] = ROWS;
+          bank_pending[b] = 0;
+        end
         total_free = CELLS;
         used_list.delete();
       end
