@@ -49,17 +49,17 @@ module pal_rxbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rc_acc_valid |-> rc_acc_slots != 4'd0 && (rc_acc_eop >> acc_total[4:2]) == 4'd0);
 
-  // Held cells are in the store, waiting to be written, or freed next cycle
+  // Held cells are in the store or waiting to be written
   a_used_matches_store :
   assert property (@(posedge clk) disable iff (!rst_n)
-      used_sum == int'(hold_left) + CELLS - int'(store_free_count) - int'(store_free_valid));
+      used_sum == int'(hold_left) + CELLS - int'(store_free_count));
 
   a_used_bound :
   assert property (@(posedge clk) disable iff (!rst_n) used_sum <= CELLS);
 
-  // Release pulses are the frees
+  // Release pulses follow the frees by one cycle
   a_release_is_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_release_valid == store_free_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rb_release_valid == $past(store_free_valid));
 
   // Nothing reaches the store or the queues in a flush cycle
   a_flush_quiet :

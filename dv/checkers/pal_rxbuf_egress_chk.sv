@@ -17,6 +17,7 @@ module pal_rxbuf_egress_chk (
     input logic         req_valid,
     input logic         req_abort,
     input logic [  2:0] req_class,
+    input logic         back_valid,
     input logic [  2:0] tag_valid,
     input logic         out_in_valid,
     input logic         out_in_ready,
@@ -68,9 +69,13 @@ module pal_rxbuf_egress_chk (
   // Flight counts match the pipeline
   a_flight_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(flight_total) == int'(req_valid) + $countones(
+      int'(flight_total) == int'(req_valid) + int'(back_valid) + $countones(
       tag_valid
   ) + int'(out_count));
+
+  // The entry behind the request fills only while the request waits
+  a_back_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> req_valid);
 
   a_flight_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,6 +117,9 @@ module pal_rxbuf_egress_chk (
   c_read_refused :
   cover property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready);
 
+  c_back_used :
+  cover property (@(posedge clk) disable iff (!rst_n) back_valid);
+
   c_abort_sent :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready && m_axis_tuser);
 
@@ -134,6 +142,7 @@ bind pal_rxbuf_egress pal_rxbuf_egress_chk u_egress_chk (
     .req_valid    (req_valid),
     .req_abort    (req_abort),
     .req_class    (req_class),
+    .back_valid   (back_valid),
     .tag_valid    (tag_valid),
     .out_in_valid (out_in_valid),
     .out_in_ready (out_in_ready),

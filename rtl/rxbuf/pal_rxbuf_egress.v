@@ -32,6 +32,7 @@ module pal_rxbuf_egress (
 
   localparam CW = PAL_RX_CELL_W;
   localparam CNT_W = PAL_HEAD_CNT_W;
+  localparam LAST_CLASS = PAL_CLASSES - 1;
 
   // Beats of one class past the scheduler, which bounds the beats that can
   // still leave after its XOFF is sampled
@@ -47,12 +48,17 @@ module pal_rxbuf_egress (
 
   reg     [              PAL_CLASSES-1:0] xoff_s1;
 
-  // Read request, one entry
+  // Read request, and the entry behind it
   reg                                     req_valid;
   reg                                     req_abort;
   reg     [              PAL_CLASS_W-1:0] req_class;
   reg     [                       CW-1:0] req_cell;
   reg                                     req_eop;
+  reg                                     back_valid;
+  reg                                     back_abort;
+  reg     [              PAL_CLASS_W-1:0] back_class;
+  reg     [                       CW-1:0] back_cell;
+  reg                                     back_eop;
 
   // Tags matching the store read latency
   reg     [            PAL_TX_RD_LAT-1:0] tag_valid;
@@ -60,10 +66,9 @@ module pal_rxbuf_egress (
   reg     [            PAL_TX_RD_LAT-1:0] tag_eop;
   reg     [PAL_TX_RD_LAT*PAL_CLASS_W-1:0] tag_class;
 
-  // Release and free
+  // Release
   reg                                     rel_valid;
   reg     [              PAL_CLASS_W-1:0] rel_class;
-  reg     [                       CW-1:0] rel_cell;
 
   // Scheduler state
   reg     [     PAL_CLASSES*FLIGHT_W-1:0] flight;
@@ -76,6 +81,7 @@ module pal_rxbuf_egress (
   wire                                    req_fire;
   wire                                    req_take;
   wire                                    req_drop;
+  wire                                    back_drop;
   wire                                    pop;
   reg     [              PAL_CLASSES-1:0] pop_class;
   reg     [              PAL_CLASSES-1:0] room;
@@ -84,13 +90,20 @@ module pal_rxbuf_egress (
   reg     [              PAL_CLASSES-1:0] abort_req;
   wire                                    issue_ok;
 
-  wire    [              PAL_CLASSES-1:0] rr_grant;
-  wire                                    rr_valid;
+  reg     [              PAL_CLASS_W-1:0] rr_last;
+  reg     [              PAL_CLASSES-1:0] rr_after;
+  wire    [            2*PAL_CLASSES-1:0] rr_req;
   wire                                    rr_advance;
   wire                                    abort_found;
   wire    [              PAL_CLASS_W-1:0] abort_class;
   wire    [              PAL_CLASS_W-1:0] rr_class;
   wire                                    rr_found;
+
+  // The top bit of the pick only tells which half of the request vector won
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [                PAL_CLASS_W:0] rr_index;
+  // verilator lint_on UNUSEDSIGNAL
+
   wire                                    turn_go;
 
   reg                                     sched_valid;
@@ -99,8 +112,11 @@ module pal_rxbuf_egress (
   wire    [                       CW-1:0] sched_cell;
   wire                                    sched_eop;
 
+  wire                                    beat_valid;
+  wire    [                    OUT_W-1:0] beat_data;
   wire                                    out_in_valid;
-  wire    [                    OUT_W-1:0] out_in_data;
+  wire                                    out_valid;
+  wire    [                    OUT_W-1:0] out_head;
   wire    [                    OUT_W-1:0] out_data;
 
   // The flight limits keep the output FIFO from filling, which the checker
@@ -123,23 +139,27 @@ module pal_rxbuf_egress (
   assign req_fire = req_valid & (req_abort | rd_ready);
   assign req_take = req_fire & ~lk_flush;
   assign req_drop = req_valid & lk_flush;
+  assign back_drop = back_valid & lk_flush;
   assign rd_valid = req_valid & ~req_abort;
   assign rd_cell = req_cell;
   assign read_taken = req_take & ~req_abort;
   assign read_class = req_class;
 
-  // Room per class and in all, counting the beat leaving this cycle
+  // Room per class and in all. A beat leaving the port frees its place at
+  // the next edge, which keeps TREADY out of the scheduler and the queues.
   assign pop = m_axis_tvalid & m_axis_tready;
 
   always @(*) begin
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
       pop_class[c] = pop & (m_axis_tid == c[PAL_CLASS_W-1:0]);
-      room[c] = (flight[c*FLIGHT_W+:FLIGHT_W] < CLASS_LIMIT) | pop_class[c];
+      room[c] = flight[c*FLIGHT_W+:FLIGHT_W] < CLASS_LIMIT;
     end
   end
 
-  assign total_room = (flight_total < OUT_DEPTH) | pop;
-  assign issue_ok   = ~lk_flush & (~req_valid | req_fire) & total_room;
+  assign total_room = flight_total < OUT_DEPTH;
+  // The entry behind the request lets the scheduler go on without waiting
+  // for the store's rd_ready, which depends on the write steering.
+  assign issue_ok   = ~lk_flush & ~back_valid & total_room;
 
   // Requests per class. A class owing an abort beat never reaches the cell
   // choice, because its abort request wins whenever its cells could go.
@@ -159,29 +179,36 @@ module pal_rxbuf_egress (
       .index(abort_class)
   );
 
-  pal_rr_arb #(
-      .N(PAL_CLASSES)
-  ) u_rr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (cell_req),
-      .advance    (rr_advance),
-      .grant      (rr_grant),
-      .grant_valid(rr_valid)
-  );
+  // Pick round robin by one search over the classes after the last one
+  // served, then over all classes. This keeps an arbiter's carry chain off
+  // the path into the queue.
+  always @(*) begin
+    for (c = 0; c < PAL_CLASSES; c = c + 1) begin
+      rr_after[c] = c[PAL_CLASS_W-1:0] > rr_last;
+    end
+  end
+
+  assign rr_req = {cell_req, cell_req & rr_after};
 
   pal_ffs #(
-      .N(PAL_CLASSES),
-      .W(PAL_CLASS_W)
-  ) u_rr_index (
-      .in   (rr_grant),
+      .N(2 * PAL_CLASSES),
+      .W(PAL_CLASS_W + 1)
+  ) u_rr_pick (
+      .in   (rr_req),
       .found(rr_found),
-      .index(rr_class)
+      .index(rr_index)
   );
+
+  assign rr_class = rr_index[PAL_CLASS_W-1:0];
 
   // Abort beats first, then the class holding the turn, then round robin
   assign turn_go    = turn_valid & cell_req[turn_class];
-  assign rr_advance = issue_ok & ~abort_found & ~turn_go & rr_valid;
+  assign rr_advance = issue_ok & ~abort_found & ~turn_go & rr_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_last <= LAST_CLASS[PAL_CLASS_W-1:0];
+    else if (rr_advance) rr_last <= rr_class;
+  end
 
   always @(*) begin
     sched_valid = 1'b0;
@@ -206,7 +233,7 @@ module pal_rxbuf_egress (
   assign deq_valid  = sched_valid & ~sched_abort;
   assign deq_class  = sched_class;
 
-  // Load the read request
+  // Load the read request, from the entry behind it first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
@@ -216,14 +243,43 @@ module pal_rxbuf_egress (
       req_eop   <= 1'b0;
     end else if (lk_flush) begin
       req_valid <= 1'b0;
+    end else if (req_valid && !req_fire) begin
+      req_valid <= 1'b1;
+    end else if (back_valid) begin
+      req_valid <= 1'b1;
+      req_abort <= back_abort;
+      req_class <= back_class;
+      req_cell  <= back_cell;
+      req_eop   <= back_eop;
     end else if (sched_valid) begin
       req_valid <= 1'b1;
       req_abort <= sched_abort;
       req_class <= sched_class;
       req_cell  <= sched_cell;
       req_eop   <= sched_eop | sched_abort;
-    end else if (req_fire) begin
+    end else begin
       req_valid <= 1'b0;
+    end
+  end
+
+  // Park a scheduled cell while the request waits for the store
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_valid <= 1'b0;
+      back_abort <= 1'b0;
+      back_class <= {PAL_CLASS_W{1'b0}};
+      back_cell  <= {CW{1'b0}};
+      back_eop   <= 1'b0;
+    end else if (lk_flush) begin
+      back_valid <= 1'b0;
+    end else if (back_valid) begin
+      back_valid <= ~req_fire;
+    end else if (sched_valid && req_valid && !req_fire) begin
+      back_valid <= 1'b1;
+      back_abort <= sched_abort;
+      back_class <= sched_class;
+      back_cell  <= sched_cell;
+      back_eop   <= sched_eop | sched_abort;
     end
   end
 
@@ -239,7 +295,8 @@ module pal_rxbuf_egress (
       pkt_open   <= {PAL_CLASSES{1'b0}};
       for (c = 0; c < PAL_CLASSES; c = c + 1) begin
         abort_pending[c] <= abort_pending[c] | pkt_open[c]
-            | (req_valid & req_abort & (req_class == c[PAL_CLASS_W-1:0]));
+            | (req_valid & req_abort & (req_class == c[PAL_CLASS_W-1:0]))
+            | (back_valid & back_abort & (back_class == c[PAL_CLASS_W-1:0]));
       end
     end else begin
       if (sched_valid && !sched_abort) begin
@@ -265,9 +322,11 @@ module pal_rxbuf_egress (
         flight[c*FLIGHT_W+:FLIGHT_W] <= flight[c*FLIGHT_W+:FLIGHT_W]
             + ((sched_valid && sched_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0)
             - (pop_class[c] ? 2'd1 : 2'd0)
-            - ((req_drop && req_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0);
+            - ((req_drop && req_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0)
+            - ((back_drop && back_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0);
       end
-      flight_total <= flight_total + {2'b00, sched_valid} - {2'b00, pop} - {2'b00, req_drop};
+      flight_total <= flight_total + {2'b00, sched_valid} - {2'b00, pop} - {2'b00, req_drop}
+          - {2'b00, back_drop};
     end
   end
 
@@ -286,34 +345,40 @@ module pal_rxbuf_egress (
     end
   end
 
-  // Free the cell read and release its credit
+  // Free the cell in the cycle its read is taken. The store offers it for a
+  // write two cycles later, after the macro read, and a flit checked against
+  // rb_used in the next cycle then still finds it.
+  assign free_valid = read_taken;
+  assign free_cell  = req_cell;
+
+  // Release its credit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_valid <= 1'b0;
       rel_class <= {PAL_CLASS_W{1'b0}};
-      rel_cell  <= {CW{1'b0}};
     end else begin
       rel_valid <= read_taken;
-      if (read_taken) begin
-        rel_class <= req_class;
-        rel_cell  <= req_cell;
-      end
+      if (read_taken) rel_class <= req_class;
     end
   end
 
-  assign free_valid = rel_valid;
-  assign free_cell = rel_cell;
   assign rb_release_valid = rel_valid;
   assign rb_release_class = rel_class;
 
-  // Output FIFO
-  assign out_in_valid = tag_valid[PAL_TX_RD_LAT-1];
-  assign out_in_data = {
+  // Beat from the store
+  assign beat_valid = tag_valid[PAL_TX_RD_LAT-1];
+  assign beat_data = {
     tag_abort[PAL_TX_RD_LAT-1],
     tag_eop[PAL_TX_RD_LAT-1],
     tag_class[(PAL_TX_RD_LAT-1)*PAL_CLASS_W+:PAL_CLASS_W],
     tag_abort[PAL_TX_RD_LAT-1] ? {PAL_CELL_BITS{1'b0}} : rd_data
   };
+
+  // Present the beat at once while the output FIFO is empty, and keep it in
+  // the FIFO unless TREADY takes it in that cycle. The port is driven from
+  // registers through one select, and TREADY only loads the FIFO and the
+  // flight counters.
+  assign out_in_valid = beat_valid & (out_valid | ~m_axis_tready);
 
   pal_fifo #(
       .WIDTH (OUT_W),
@@ -325,16 +390,19 @@ module pal_rxbuf_egress (
       .clear    (1'b0),
       .in_valid (out_in_valid),
       .in_ready (out_in_ready),
-      .in_data  (out_in_data),
-      .out_valid(m_axis_tvalid),
+      .in_data  (beat_data),
+      .out_valid(out_valid),
       .out_ready(m_axis_tready),
-      .out_data (out_data),
+      .out_data (out_head),
       .count    (out_count)
   );
 
-  assign m_axis_tuser = out_data[OUT_W-1];
-  assign m_axis_tlast = out_data[OUT_W-2];
-  assign m_axis_tid   = out_data[PAL_CELL_BITS+:PAL_CLASS_W];
-  assign m_axis_tdata = out_data[PAL_CELL_BITS-1:0];
+  assign m_axis_tvalid = out_valid | beat_valid;
+  assign out_data      = out_valid ? out_head : beat_data;
+
+  assign m_axis_tuser  = out_data[OUT_W-1];
+  assign m_axis_tlast  = out_data[OUT_W-2];
+  assign m_axis_tid    = out_data[PAL_CELL_BITS+:PAL_CLASS_W];
+  assign m_axis_tdata  = out_data[PAL_CELL_BITS-1:0];
 
 endmodule

@@ -233,7 +233,10 @@ module tb;
       if (abort_guard[c]) fail($sformatf("class %0d abort beat under XOFF", c));
       if (!m_axis_tlast || m_axis_tdata != '0) fail($sformatf("class %0d abort beat malformed", c));
       if (!egress_open[c]) fail($sformatf("class %0d abort beat with no open packet", c));
-      maybe_q[c].delete();
+      // An abort beat owed by an earlier flush can still be queued at a later
+      // one, ahead of the cells read in between, so those may still follow
+      if (maybe_q[c].size() != 0 && int'(maybe_q[c][0].data[31:24]) == open_epoch[c])
+        maybe_q[c].delete();
       egress_open[c] = 1'b0;
       aborts++;
       return;
@@ -549,7 +552,9 @@ module tb;
     run(2000);
     $display("  egress %0d beats in %0d cycles for one class", beats - start_beats,
              cycle - start_cycle);
-    if (beats == start_beats) fail("no egress for a single class");
+    // Three beats of a class in flight over the five-cycle egress loop
+    if ((beats - start_beats) * 5 < (cycle - start_cycle) * 3)
+      fail("egress below three beats in five cycles for a single class");
     drain();
     end_case("one class at full rate");
 
