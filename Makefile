@@ -9,15 +9,17 @@ MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v
 
 # Unit testbenches in dv/unit/<name>; top-level tests share dv/top and are
 # chosen by the plusarg +test=<name>
-UNITS := crc fifo skid arb ram cell_store cell_queue adm pack rpl rxchk rxbuf coal lnk
+UNITS := crc fifo skid arb ffs ram cell_store cell_queue adm pack rpl rxchk rxbuf coal lnk
 TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              credit_only_flit_lost nak_lost_wrap retrain_mid_replay be_flood_min \
              credit_beyond_alloc window_full xoff_mid_cell xoff_beats init_overlap \
-             init_xoff_hang retrain_one_way dup_class_mismatch
+             init_xoff_hang retrain_one_way dup_class_mismatch oversize credit_err \
+             lost_cells failed regs random_init
 
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
 SEEDS_lnk ?= 1 2 3
+SEEDS_random ?= 1 2 3 4
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 
 .PHONY: all lint test elab model formal clean versions
