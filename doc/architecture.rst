@@ -1,6 +1,196 @@
 Architecture
 ============
 
+``pal_bridge`` runs on one clock of 400 MHz, shared with the PHY's parallel
+interface, and one active-low asynchronous reset. Packets enter on a
+512-bit AXI4-Stream slave as 64-byte cells and wait in a 128 KB transmit
+store. The packer builds 256-byte flits from them and sends each flit as
+four 512-bit beats. Every unacked flit is kept as a descriptor that points
+into the transmit store, so the store is also the replay store. The far
+bridge checks each flit, keeps the payload in a 64 KB receive store and
+delivers the packets on its AXI4-Stream master. What is seen at the ports
+and registers is specified in the interface specification.
+
+Block diagram
+-------------
+
+::
+
+                 +-----------------------------------------------------+
+   s_axis ------>| pal_adm                  pal_pack                   |
+   die credit <--|  admission, die credits   class choice, slots,      |
+                 |  transmit store 2,048  --> header, credit field, ---+--> phy_tx
+                 |  cells, class queues       CRC, beats               |
+                 |        ^                      ^      |              |
+                 |        | cell frees           |      | commit       |
+                 |        |                      |      v              |
+                 |        +------------------ pal_rpl                  |
+                 |                             descriptor ring, window,|
+                 |                             ack walk, rewind, timer |
+                 |                                 ^                   |
+                 |  pal_coal                       | ack, NAK          |
+                 |   released totals, ack/NAK <----+------------+      |
+                 |   to send, far-end ledger       |            |      |
+                 |        ^                        |            |      |
+                 |        | releases          pal_rxchk <-------+------+<-- phy_rx
+                 |        |                    CRC, header and  |      |
+   m_axis <------| pal_rxbuf <---------------- sequence checks  |      |
+   m_xoff ------>|  receive store 1,024 cells, class queues,    |      |
+                 |  egress scheduler, XOFF, abort beats         |      |
+                 |                                              |      |
+   APB, irq <--->| pal_lnk   link states, INIT handshake, retrain,     |
+   retrain <---->|           flush, registers, counters, interrupt     |
+                 +-----------------------------------------------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Module
+     - Prefix
+     - Job
+   * - ``pal_adm``
+     - ``adm_``
+     - Ingress stream, cell admission with reserved minimums and dynamic
+       thresholds, best-effort drop and cut, die credits, the transmit
+       cell store and the per-class transmit queues.
+   * - ``pal_pack``
+     - ``pk_``
+     - Class choice by deficit round robin, slot packing across cells and
+       packets, header and credit fields, CRC, transmit beats, replayed
+       flits, and the discard of started packets in a flush.
+   * - ``pal_rpl``
+     - ``rp_``
+     - Descriptor ring, sequence numbers and window, ack walk and cell
+       release, rewind on NAK or timer, rewind count.
+   * - ``pal_rxchk``
+     - ``rc_``
+     - Receive beats, CRC check, header and sequence checks, duplicate
+       discard, NAK requests.
+   * - ``pal_coal``
+     - ``co_``
+     - Released totals, the ack and NAK to send, credit-field rotation,
+       control-flit timers, far-end credit ledger.
+   * - ``pal_rxbuf``
+     - ``rb_``
+     - Cell reassembly, receive cell store, per-class receive queues,
+       egress scheduler, XOFF, abort beats, credit release.
+   * - ``pal_lnk``
+     - ``lk_``
+     - Link state machine, session tags, INIT handshake, retrain
+       handshake, flush, APB registers, counters and interrupt.
+
+Both stores are built from ``pal_cell_store`` (banked single-port cell
+memory with its free bitmap and bank-steered allocator) and
+``pal_cell_queue`` (per-class linked lists in a 1R1W link table with an
+eight-cell head cache per class). The common pieces are a CRC-32 slice
+and shift, a FIFO, a skid buffer, a round-robin arbiter and a
+find-first-set. Assertions sit in checker modules that are bound to the
+units from outside the synthesized file lists.
+
+Pipelines
+---------
+
+The stage counts below are for an unloaded bridge, from the edge at which
+the input is sampled to the edge at which the output is sampled.
+
+Ingress to first PHY beat, 9 cycles (limit 12):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12
+
+   * - Stage
+     - Cycles
+   * - Skid buffer
+     - 1
+   * - Admission and cell write
+     - 2
+   * - Queue visible in the head cache
+     - 1
+   * - Commit (class, slots, EOP, number, descriptor)
+     - 1
+   * - Cell read request, macro, output register
+     - 3
+   * - Alignment, CRC and output
+     - 1
+
+Last PHY beat to egress, 9 cycles (limit 14):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12
+
+   * - Stage
+     - Cycles
+   * - CRC combine
+     - 2
+   * - Header and sequence checks, accept
+     - 1
+   * - Cell write
+     - 1
+   * - Enqueue
+     - 1
+   * - Egress schedule
+     - 1
+   * - Cell read request, macro, output register
+     - 3
+
+Replay, from an ack or NAK that passed the checks to the first replayed
+beat: the ack or rewind is applied in 1 cycle, the descriptor at the
+replay pointer is presented the next cycle, and the packer then takes the
+usual commit, read and output stages (5 cycles), so the replayed flit
+starts 7 cycles after the check, or at the next flit boundary if a flit
+is on the wire. A flit that touches five cells needs a fifth read and can
+start one cycle later. On a retrain the descriptor and first cell are
+fetched while the link is down, so only alignment and output remain when
+``phy_link_up`` rises, within the limit of 8 cycles.
+
+The ack walk frees one descriptor per cycle and up to four cells per
+cycle. A flit takes four cycles on the wire, so the walk keeps up with
+any ack pattern. The window check runs ahead of commit by a pipeline of at
+most two flits, which the 32 descriptors of headroom absorb.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Memory
+     - Size
+     - Implementation
+   * - Transmit cell store
+     - 2,048 x 512
+     - 8 banks of 256 cells. A bank is two ``fakeram7_256x256``
+       single-port macros side by side (16 macros).
+   * - Receive cell store
+     - 1,024 x 512
+     - 4 banks of 256 cells, two ``fakeram7_256x256`` each (8 macros).
+   * - Transmit link table
+     - 2,048 x 12
+     - ``fakeregfile_128x64`` 1R1W macros, four 12-bit words packed into
+       each 64-bit row with the write mask (4 macros).
+   * - Receive link table
+     - 1,024 x 11
+     - As above, four words to a row (2 macros).
+   * - Descriptor ring
+     - 128 entries
+     - ``fakeregfile_128x64`` macros, the descriptor word tiled across
+       macros.
+   * - Free bitmaps, head caches, ledgers, counters
+     - 4,096 bits or fewer each
+     - Flip-flops.
+
+Every memory is reached through ``pal_ram_sp`` or ``pal_ram_1r1w``. An
+array of more than 4,096 bits maps to the macros above, and a smaller one
+is a register array. Simulation uses the project's own models of the two
+macros.
+
 Signals between units
 ---------------------
 

@@ -1,0 +1,227 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, by reviewers who
+had only the requirements and the plan. Each finding below was worked as a
+concrete case through the plan and then fixed in it. The table keeps the
+failing case, its severity, the fix and the test or run that covers it.
+Top-level tests run as ``+test=NAME``, and unit tests as
+``make unit-NAME``. The protocol model runs are described under Protocol
+model in the interface specification.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - One bridge is reset while its peer is ACTIVE. Its INIT carries
+       sequence 0, an all-ones ack and zero credit totals, so the peer's
+       range checks discard it and the peer never flushes. The link ends
+       in FAILED.
+     - high
+     - INIT and INIT_ACK are judged by their CRCs and type field only.
+       Their sequence, ack and credit fields are never checked against
+       the link state.
+     - ``reset_a``, ``reset_b``, unit-lnk, unit-rxchk, ``model/link.m``
+   * - 2
+     - The window limit is set to 128. With 127 flits unacked, two flits
+       pass the window check before either commits, and the second
+       overwrites the live descriptor 128 numbers back. A later ack frees
+       the wrong cells.
+     - high
+     - WINDOW holds 1 to 96, and writes outside are clamped. The other 32
+       ring entries are headroom for flits past the check.
+     - ``window_full``, unit-rpl, unit-lnk, ``model/replay.m``
+   * - 3
+     - A class ends a flit in the middle of a cell with its far-end credit
+       spent while the far die holds XOFF. The class must send next but is
+       not eligible, so nothing is sent. Taking four cells against one
+       credit drives the credit negative.
+     - high
+     - A class holding the partly sent cell is eligible without credit,
+       and a flit takes only new cells that are queued, credited and fit.
+       A flit that carries only the rest of a cell is legal.
+     - ``xoff_mid_cell``, unit-pack
+   * - 4
+     - A class with a small allocation has its only credit update on a
+       corrupted flit, while other classes keep both credit entries busy
+       with changed totals. Its total is never sent again and the class
+       starves.
+     - high
+     - Entry 0 of the credit field walks all eight classes in strict round
+       robin, and entry 1 carries changed totals.
+     - ``credit_only_flit_lost``, unit-coal
+   * - 5
+     - A best-effort class holds 928 cells when class 0's MIN is raised to
+       1,024. Class 0 issues die credits for cells that do not exist, a
+       credited beat finds no cell, and TREADY low stalls every class.
+     - high
+     - A grant is made only while the committed total (the sum of the
+       larger of U and MIN) stays within 2,048.
+     - ``be_flood_min``, unit-adm
+   * - 6
+     - On the receive side every free cell lies in the bank that the
+       egress reads in every cycle. A completed cell has nowhere to go,
+       the PHY cannot be held off, and accepted cells are lost.
+     - high
+     - On the receive side the write wins a bank conflict, and the egress
+       skips the cycle or serves another class.
+     - unit-cell_store, unit-rxbuf, ``xoff_beats``
+   * - 7
+     - A loaded class needs four cells every four cycles, but a head cache
+       of four needs four dependent link reads to refill, so four flits
+       take 18 cycles and goodput falls to 83%.
+     - high
+     - The head cache holds eight cells per class and is refilled by a
+       link walk of one read per cycle.
+     - ``goodput``, unit-cell_queue
+   * - 8
+     - A beat waits with TREADY low when XOFF rises, and two more beats
+       have been read and their cells freed. They cannot be withdrawn, so
+       a bound given in cycles is broken.
+     - medium
+     - The XOFF bound is in beats. No new cell of the class is scheduled,
+       and at most 3 beats already in the pipeline follow.
+     - ``xoff_beats``, unit-rxbuf
+   * - 9
+     - A control flit requested at the same boundary as a ready data flit
+       goes first. The data flit's first beat then leaves at cycle 13, and
+       after a retrain the first replayed flit leaves at link-up plus 9.
+     - high
+     - A ready data flit always takes the boundary and carries the pending
+       fields. Control flits go only when no data flit is ready.
+     - ``latency``, ``retrain``, unit-pack
+   * - 10
+     - The free-pool count is pipelined by two cycles, so two best-effort
+       classes reserve the maximum packet length in consecutive cycles on
+       one stale value and take cells from the lossless minimums.
+     - medium
+     - The committed total is exact and updated in the same cycle as every
+       grant and free, with one grant per cycle.
+     - ``be_flood_min``, unit-adm
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - Both bridges are re-inited at nearly the same time. Each answers
+       the other's older INIT, each takes the answer as a handshake, and
+       the two ends go ACTIVE in different sessions.
+     - high
+     - Session tags. Every entry to INIT takes a new tag, INIT_ACK echoes
+       the peer's tag, and a bridge goes ACTIVE only on an echo of its
+       current tag.
+     - ``init_overlap``, unit-lnk, ``model/link.m``
+   * - 12
+     - A bridge that sends no data goes through a few successful retrains
+       (each started by the peer). Its retrain count never sees ack
+       progress, so it passes the limit and the bridge enters FAILED.
+     - medium
+     - The retrain count is held at zero while no data flit is unacked.
+     - ``retrain_one_way``, unit-lnk, ``model/link.m``
+   * - 13
+     - After a rewind, duplicates arrive whose class differs from the
+       partly received cell. They fail the class check and each requests
+       a NAK, which starts another rewind, so the link storms with NAKs.
+     - high
+     - The sequence number is classified first. The class, EOP and
+       allocation checks run only on the expected data flit, so a
+       duplicate is dropped without a NAK.
+     - ``dup_class_mismatch``, unit-rxchk
+   * - 14
+     - One class sits under XOFF with a packet open at egress when the
+       peer re-inits. The INIT_ACK waits for the abort beat, which waits
+       for XOFF, so link bring-up hangs.
+     - high
+     - INIT_ACK does not wait. Each class keeps an abort-pending bit and
+       sends its abort beat when its XOFF falls.
+     - ``init_xoff_hang``, unit-rxbuf
+   * - 15
+     - Idle classes hold die credits up to their caps. MIN of another
+       class is raised, but the committed total is already at 2,048, so
+       the class gets no grant even within its minimum and starves.
+     - medium
+     - A grant within MIN needs only the sum of usage, not the committed
+       total, to stay within 2,048, so the raised minimum is honoured as
+       shared cells drain.
+     - ``be_flood_min``, unit-adm
+   * - 16
+     - A bridge is reset alone. The die still holds credits from before
+       the reset and is part-way through packets in both directions, and
+       nothing says what becomes of them.
+     - medium
+     - Specified at the die side: the die zeroes its credits, discards a
+       partly received egress packet and resumes ingress at a packet
+       start.
+     - ``reset_a``, ``reset_b``
+
+Protocol model findings
+-----------------------
+
+The Murphi models of the link and of the replay pipeline found these
+cases in the plan as fixed above. They are described in full under
+Protocol model in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - The link drops while one bridge is ACTIVE and the other is still in
+       INIT. The INIT side returns with a new tag, learns the old tag from
+       the ACTIVE side's INIT_ACK and sends INIT_ACK, which the ACTIVE side
+       ignores. With no data to send, the link never comes up.
+     - high
+     - In ACTIVE, an INIT_ACK whose sender tag differs from the recorded
+       peer tag is handled as an INIT.
+     - ``model/link.m``
+   * - 18
+     - A bridge is reset shortly after a handshake. Its tags restart, so
+       the peer's INIT_ACK, sent to the old incarnation, echoes a tag that
+       the new incarnation also uses. The new incarnation goes ACTIVE
+       against a peer in a stale session, and an ack frees a cell that
+       was never received.
+     - high
+     - After reset the bridge holds DOWN for 128 cycles, notes the echo of
+       every INIT_ACK it sees and starts its tags past it.
+     - ``model/link.m``
+   * - 19
+     - The flit that carries an ack is lost and the reverse direction has
+       nothing to send. Every replay arrives as a duplicate, which
+       changes no ack, so nothing is sent back. With REFRESH above
+       REPLAY_TIMER times REPLAY_THRESH the sender retrains until FAILED.
+     - medium
+     - A duplicate marks the ack as pending, so a control flit carries it
+       within COAL_BOUND.
+     - ``model/link.m``
+   * - 20
+     - A replayed flit is taken by the packer and then acked before its
+       cells are read. The ack walk frees the cells, and the packer reads
+       cells that may already hold new data. The receiver drops the flit
+       as a duplicate, but the cell ownership rule is broken.
+     - medium
+     - The ack walk holds at the descriptor of a taken replay flit until
+       the packer has read its cells.
+     - ``model/replay.m``
