@@ -54,11 +54,14 @@ module pal_adm_chk (
 
   localparam int POOL = 2048;
   localparam int RST_MIN = 64;
+  localparam int RST_ALPHA = 3;
+  localparam int RST_CAP = 64;
   localparam logic [1:0] BE_PASS = 2'd1;
 
   // Cells held per class, from writes and frees
   int held[8];
   int freed_now[8];
+  int freed_s1[8];
 
   always_comb begin
     for (int c = 0; c < 8; c++) freed_now[c] = 0;
@@ -75,6 +78,15 @@ module pal_adm_chk (
     end
   end
 
+  // The accounting applies a free one cycle after the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 8; c++) freed_s1[c] <= 0;
+    end else begin
+      for (int c = 0; c < 8; c++) freed_s1[c] <= freed_now[c];
+    end
+  end
+
   // Die credits outstanding, counted at the port
   int cred_port[6];
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,13 +100,25 @@ module pal_adm_chk (
     end
   end
 
-  // Minimums as seen at the port one cycle earlier
+  // Settings as the accounting takes them, one cycle after the port. A
+  // minimum is applied in the cycle after that.
   logic [95:0] min_seen;
+  logic [95:0] min_applied;
+  logic [23:0] alpha_seen;
+  logic [95:0] cap_seen;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < 8; c++) min_seen[c*12+:12] <= 12'(RST_MIN);
+      for (int c = 0; c < 8; c++) begin
+        min_seen[c*12+:12] <= 12'(RST_MIN);
+        min_applied[c*12+:12] <= 12'(RST_MIN);
+        alpha_seen[c*3+:3] <= 3'(RST_ALPHA);
+        cap_seen[c*12+:12] <= 12'(RST_CAP);
+      end
     end else begin
       min_seen <= lk_cfg_min;
+      min_applied <= min_seen;
+      alpha_seen <= lk_cfg_alpha;
+      cap_seen <= lk_cfg_cap;
     end
   end
 
@@ -115,6 +139,7 @@ module pal_adm_chk (
   int   held_total;
   int   backed;
   int   min_changes;
+  int   min_moving;
   logic usage_mismatch;
   logic over_mismatch;
   logic min_mismatch;
@@ -126,6 +151,7 @@ module pal_adm_chk (
     held_total = 0;
     backed = 0;
     min_changes = 0;
+    min_moving = 0;
     usage_mismatch = 0;
     over_mismatch = 0;
     min_mismatch = 0;
@@ -146,11 +172,12 @@ module pal_adm_chk (
       reserve += max2(m_of(c) - u_of(c), 0);
       if (c < 6 && cred != cred_port[c] + ((die_credit_valid && die_credit_class == c) ? 1 : 0))
         cred_mismatch = 1;
-      if (u_of(c) != held[c] + cred + res) usage_mismatch = 1;
+      if (u_of(c) != held[c] + freed_s1[c] + cred + res) usage_mismatch = 1;
       if ($signed(over[c*13+:13]) != u_of(c) - m_of(c)) over_mismatch = 1;
       if (int'(over_pos[c*12+:12]) != max2(u_of(c) - m_of(c), 0)) over_mismatch = 1;
-      if (min_prev[c*12+:12] != min_seen[c*12+:12]) min_mismatch = 1;
+      if (min_prev[c*12+:12] != min_applied[c*12+:12]) min_mismatch = 1;
       if (lk_cfg_min[c*12+:12] != min_seen[c*12+:12]) min_changes++;
+      if (min_seen[c*12+:12] != min_applied[c*12+:12]) min_moving++;
     end
   end
 
@@ -163,7 +190,7 @@ module pal_adm_chk (
     after = sum_c - max2(u, m) + max2(u + g, m);
     if (u + g <= m) return sum_u + g <= POOL;
     return (after <= POOL) &&
-        (!share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << lk_cfg_alpha[c*3+:3]))));
+        (!share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << alpha_seen[c*3+:3]))));
   endfunction
 
   // Grant of this cycle and the die classes that qualify
@@ -181,8 +208,8 @@ module pal_adm_chk (
     grant_share_test = !(req_take && !req_be);
     grant_legal = rule(grant_c, grant_g, grant_share_test);
     for (int c = 0; c < 6; c++) begin
-      die_qualify[c] = rule(c, 1, 1'b1) && (out_cred[c*12+:12] < lk_cfg_cap[c*12+:12]) &&
-          (lk_cfg_min[c*12+:12] == min_prev[c*12+:12]);
+      die_qualify[c] = rule(c, 1, 1'b1) && (out_cred[c*12+:12] < cap_seen[c*12+:12]) &&
+          (min_seen[c*12+:12] == min_prev[c*12+:12]);
     end
     req_rule = req_be ? rule(int'(beat_class), int'(be_max), 1'b1) :
         rule(int'(beat_class), 1, 1'b0);
@@ -226,7 +253,7 @@ module pal_adm_chk (
 
   a_no_grant_on_min_change :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_now |-> lk_cfg_min[grant_c*12+:12] == min_prev[grant_c*12+:12])
+      grant_now |-> min_seen[grant_c*12+:12] == min_prev[grant_c*12+:12])
   else $error("pal_adm: grant to class %0d while its minimum changes", grant_c);
 
   a_single_cell_return :
@@ -240,7 +267,7 @@ module pal_adm_chk (
 
   a_credit_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      die_found |-> out_cred[die_class*12+:12] < lk_cfg_cap[die_class*12+:12])
+      die_found |-> out_cred[die_class*12+:12] < cap_seen[die_class*12+:12])
   else $error("pal_adm: die credit above the cap of class %0d", die_class);
 
   a_credit_lossless :
@@ -293,7 +320,7 @@ module pal_adm_chk (
 
   a_committed_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      committed > POOL |-> committed <= $past(committed) || $past(min_changes != 0))
+      committed > POOL |-> committed <= $past(committed) || $past(min_moving != 0))
   else $error("pal_adm: committed rose to %0d above the pool without a minimum change", committed);
 
   a_cells_conserved :
@@ -322,14 +349,12 @@ module pal_adm_chk (
     if (rst_n) begin
       if (req_take && req_be && be_take_last && be_take_class != beat_class)
         n_be_pair <= n_be_pair + 1;
-      if (grant_now && ((rp_free_valid != 0 && rp_free_class == grant_c) ||
-                        (pk_free_valid && pk_free_class == grant_c)))
-        n_free_grant <= n_free_grant + 1;
-      if (min_changes != 0 && ((rp_free_valid != 0 &&
-          lk_cfg_min[rp_free_class*12+:12] != min_prev[rp_free_class*12+:12]) ||
-          (pk_free_valid && lk_cfg_min[pk_free_class*12+:12] != min_prev[pk_free_class*12+:12])))
-        n_free_min <= n_free_min + 1;
-      if (min_changes != 0 && grant_now) n_grant_min <= n_grant_min + 1;
+      if (grant_now && freed_s1[grant_c] != 0) n_free_grant <= n_free_grant + 1;
+      for (int c = 0; c < 8; c++) begin
+        if (min_seen[c*12+:12] != min_applied[c*12+:12] && freed_s1[c] != 0)
+          n_free_min <= n_free_min + 1;
+      end
+      if (min_moving != 0 && grant_now) n_grant_min <= n_grant_min + 1;
       if (rp_free_valid != 0 && pk_free_valid && rp_free_class != pk_free_class)
         n_two_frees <= n_two_frees + 1;
       if (ret_valid && die_found) n_ret_die <= n_ret_die + 1;
@@ -371,8 +396,8 @@ bind pal_adm pal_adm_chk u_pal_adm_chk (
     .be_state7(be_state[1]),
     .be_rest6(be_rest[0]),
     .be_rest7(be_rest[1]),
-    .be_max(be_max),
-    .be_room(be_room),
+    .be_max(u_acct.be_max),
+    .be_room(u_acct.be_room),
     .req_valid(req_valid),
     .req_ok(req_ok),
     .req_take(req_take),

@@ -82,7 +82,6 @@ module pal_adm (
   localparam FREES = 5;
   localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
   localparam [UW-1:0] ONE = 12'd1;
-  localparam [UW-1:0] POOL = 12'd2048;
 
   // Best-effort packet states
   localparam BE_W = 2;
@@ -122,25 +121,8 @@ module pal_adm (
   wire [BE_W-1:0] beat_state = be_state[be_index];
   wire [UW-1:0] beat_rest = be_rest[be_index];
 
-  // Register the packet limit once, so the reservation and the accounting
-  // always use the same value
-  wire [UW-1:0] be_max_in = (lk_cfg_be_max == {UW{1'b0}}) ? ONE :
-      (lk_cfg_be_max > POOL) ? POOL : lk_cfg_be_max;
-  reg [UW-1:0] be_max;
-  reg [UW-1:0] be_max_less;
-  reg [UW-1:0] be_room;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      be_max      <= PAL_RST_BE_MAX;
-      be_max_less <= PAL_RST_BE_MAX - ONE;
-      be_room     <= POOL - PAL_RST_BE_MAX;
-    end else begin
-      be_max      <= be_max_in;
-      be_max_less <= be_max_in - ONE;
-      be_room     <= POOL - be_max_in;
-    end
-  end
+  // Packet limit less one, registered in the accounting
+  wire [UW-1:0] be_max_less;
 
   // Accounting
   wire req_valid;
@@ -181,8 +163,8 @@ module pal_adm (
       .cfg_min         (lk_cfg_min),
       .cfg_alpha       (lk_cfg_alpha),
       .cfg_cap         (lk_cfg_cap),
-      .cfg_be_max      (be_max),
-      .cfg_be_room     (be_room),
+      .cfg_be_max      (lk_cfg_be_max),
+      .be_max_less     (be_max_less),
       .req_valid       (req_valid),
       .req_class       (beat_class),
       .req_be          (!beat_lossless),

@@ -7,7 +7,7 @@ module pal_adm_acct (
     cfg_alpha,
     cfg_cap,
     cfg_be_max,
-    cfg_be_room,
+    be_max_less,
     req_valid,
     req_class,
     req_be,
@@ -39,7 +39,7 @@ module pal_adm_acct (
   input wire [PAL_CLASSES*PAL_COUNT_W-1:0] cfg_cap;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PAL_COUNT_W-1:0] cfg_be_max;
-  input wire [PAL_COUNT_W-1:0] cfg_be_room;
+  output reg [PAL_COUNT_W-1:0] be_max_less;
   input wire req_valid;
   input wire [PAL_CLASS_W-1:0] req_class;
   input wire req_be;
@@ -63,9 +63,11 @@ module pal_adm_acct (
   localparam TW = 16;
   localparam NW = UW + 3;
   localparam KW = 3;
+  localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
   localparam integer POOL_I = PAL_TX_CELLS;
   localparam integer FREE_RST_I = POOL_I - PAL_CLASSES * PAL_RST_MIN;
   localparam [UW-1:0] POOL = POOL_I[UW-1:0];
+  localparam [UW-1:0] ONE = {{(UW - 1) {1'b0}}, 1'b1};
   localparam [TW-1:0] FREE_RST = FREE_RST_I[TW-1:0];
   localparam [OW-1:0] OVER_RST = {1'b0, {UW{1'b0}}} - {1'b0, PAL_RST_MIN};
 
@@ -73,6 +75,7 @@ module pal_adm_acct (
   reg [UW-1:0] usage[0:PAL_CLASSES-1];
   reg [OW-1:0] over[0:PAL_CLASSES-1];
   reg [UW-1:0] over_pos[0:PAL_CLASSES-1];
+  reg [NW-1:0] need[0:PAL_CLASSES-1];
   reg [UW-1:0] min_prev[0:PAL_CLASSES-1];
   reg [UW-1:0] out_cred[0:PAL_LOSSLESS-1];
   reg [UW-1:0] sum_used;
@@ -81,29 +84,85 @@ module pal_adm_acct (
   genvar g;
   integer c;
 
-  // Frees of this cycle per class
-  wire [KW-1:0] rp_count = {2'b00, rp_free_valid[0]} + {2'b00, rp_free_valid[1]} +
+  // Frees, minimums and credit caps are registered at the ports and applied
+  // one cycle later, so the totals and every grant test start from flops. A
+  // free or a write counts from the cycle it is applied, in every total at once.
+  reg [KW-1:0] rp_count;
+  reg [PAL_CLASS_W-1:0] rp_class;
+  reg pk_valid;
+  reg [PAL_CLASS_W-1:0] pk_class;
+  reg [UW-1:0] min_s1[0:PAL_CLASSES-1];
+  reg [UW-1:0] cap_s1[0:PAL_LOSSLESS-1];
+
+  wire [KW-1:0] rp_count_in = {2'b00, rp_free_valid[0]} + {2'b00, rp_free_valid[1]} +
       {2'b00, rp_free_valid[2]} + {2'b00, rp_free_valid[3]};
-  wire pk_same = pk_free_class == rp_free_class;
-  wire [KW-1:0] pk_one = {2'b00, pk_free_valid};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_count <= {KW{1'b0}};
+      rp_class <= {PAL_CLASS_W{1'b0}};
+      pk_valid <= 1'b0;
+      pk_class <= {PAL_CLASS_W{1'b0}};
+    end else begin
+      rp_count <= rp_count_in;
+      rp_class <= rp_free_class;
+      pk_valid <= pk_free_valid;
+      pk_class <= pk_free_class;
+    end
+  end
+
+  generate
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min_in
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) min_s1[g] <= PAL_RST_MIN;
+        else min_s1[g] <= cfg_min[g*UW+:UW];
+      end
+    end
+
+    for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_cap_in
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) cap_s1[g] <= PAL_RST_CREDIT_CAP;
+        else cap_s1[g] <= cfg_cap[g*UW+:UW];
+      end
+    end
+  endgenerate
+
+  // Packet limit, clamped and registered once so the reservation and the
+  // cell count of a packet always use the same value
+  wire [UW-1:0] be_max_in = (cfg_be_max == {UW{1'b0}}) ? ONE :
+      (cfg_be_max > POOL) ? POOL : cfg_be_max;
+  reg [UW-1:0] be_max;
+  reg [UW-1:0] be_room;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_max      <= PAL_RST_BE_MAX;
+      be_max_less <= PAL_RST_BE_MAX - ONE;
+      be_room     <= POOL - PAL_RST_BE_MAX;
+    end else begin
+      be_max      <= be_max_in;
+      be_max_less <= be_max_in - ONE;
+      be_room     <= POOL - be_max_in;
+    end
+  end
+
+  // Frees applied this cycle per class
+  wire pk_same = pk_class == rp_class;
+  wire [KW-1:0] pk_one = {2'b00, pk_valid};
   wire [UW-1:0] sum_frees = {{(UW - KW) {1'b0}}, rp_count} + {{(UW - KW) {1'b0}}, pk_one};
 
   wire [KW-1:0] frees[0:PAL_CLASSES-1];
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_frees
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
-      assign frees[g] = ((rp_free_class == cls) ? rp_count : {KW{1'b0}}) +
-          ((pk_free_valid && (pk_free_class == cls)) ? pk_one : {KW{1'b0}});
+      assign frees[g] = ((rp_class == cls) ? rp_count : {KW{1'b0}}) +
+          ((pk_valid && (pk_class == cls)) ? pk_one : {KW{1'b0}});
     end
   endgenerate
 
-  // Minimum change seen this cycle, one class at a time
-  wire [PAL_CLASSES-1:0] min_diff;
-  generate
-    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min
-      assign min_diff[g] = min_prev[g] != cfg_min[g*UW+:UW];
-    end
-  endgenerate
+  // Classes whose minimum waits to be applied, kept in a register so the
+  // pick below starts from flops
+  reg  [PAL_CLASSES-1:0] min_diff;
 
   // Lowest class first when several differ, one-hot so no index is decoded
   wire [PAL_CLASSES-1:0] min_pick = min_diff & (~min_diff + {{(PAL_CLASSES - 1) {1'b0}}, 1'b1});
@@ -114,18 +173,17 @@ module pal_adm_acct (
   // Pool tests shared by all classes
   wire pool_pos = !free_pool[TW-1] && (free_pool != {TW{1'b0}});
   wire sum_room = sum_used < POOL;
-  wire sum_be_room = sum_used <= cfg_be_room;
+  wire sum_be_room = sum_used <= be_room;
 
-  // Share test as a threshold on the free pool, so no multiply is needed
+  // Share test as a threshold on the free pool, so no multiply is needed.
+  // The threshold is kept in a register beside the usage, which applies an
+  // alpha write one cycle after it reaches the port.
   wire [PAL_CLASSES-1:0] within_one;
   wire [PAL_CLASSES-1:0] share_ok;
   wire [PAL_CLASSES-1:0] take_ok;
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_test
-      wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
-      wire [NW-1:0] pos_wide = {3'b000, over_pos[g]};
-      wire [NW-1:0] need = (alpha >= 3'd3) ? (pos_wide >> (alpha - 3'd3)) : (pos_wide << (3'd3 - alpha));
-      assign share_ok[g]   = $signed(free_pool) > $signed({{(TW - NW) {1'b0}}, need});
+      assign share_ok[g]   = $signed(free_pool) > $signed({{(TW - NW) {1'b0}}, need[g]});
       assign within_one[g] = over[g][OW-1];
       assign take_ok[g]    = within_one[g] ? sum_room : pool_pos;
     end
@@ -133,9 +191,9 @@ module pal_adm_acct (
 
   // Best-effort reservation test for the beat at the admit stage
   wire [OW-1:0] req_over = over[req_class];
-  wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, cfg_be_max};
+  wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, be_max};
   wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
-  wire [  UW:0] be_cost = !req_over[OW-1] ? {1'b0, cfg_be_max} : over_be[UW:0];
+  wire [  UW:0] be_cost = !req_over[OW-1] ? {1'b0, be_max} : over_be[UW:0];
   wire          be_fit = $signed(free_pool) >= $signed({{(TW - UW - 1) {1'b0}}, be_cost});
   wire          be_ok = be_within ? sum_be_room : (be_fit && share_ok[req_class]);
 
@@ -150,7 +208,7 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
       wire die_ok = within_one[g] ? sum_room : share_ok[g];
-      assign die_req[g] = !req_valid && !min_diff[g] && die_ok && (out_cred[g] < cfg_cap[g*UW+:UW]);
+      assign die_req[g] = !req_valid && !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
       assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
     end
   endgenerate
@@ -188,7 +246,7 @@ module pal_adm_acct (
       wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[g]};
       assign over_freed[g] = over[g] - {1'b0, cut};
       assign usage_freed[g] = usage[g] - cut;
-      assign min_gap[g] = {1'b0, usage[g]} - {1'b0, cfg_min[g*UW+:UW]};
+      assign min_gap[g] = {1'b0, usage[g]} - {1'b0, min_s1[g]};
       assign over_min[g] = min_gap[g] - {1'b0, cut};
       assign min_gap_pos[g] = min_gap[g][OW-1] ? {UW{1'b0}} : min_gap[g][UW-1:0];
       assign freed_pos[g] = !over[g][OW-1] && (over_pos[g] >= cut);
@@ -201,10 +259,10 @@ module pal_adm_acct (
 
   // Committed change of the two free classes; a class whose minimum changes
   // is counted whole in the minimum term instead
-  wire a_in_min = min_pick[rp_free_class];
-  wire b_in_min = min_pick[pk_free_class];
-  wire [KW-1:0] drop_a = a_in_min ? {KW{1'b0}} : free_drop[rp_free_class];
-  wire drop_b = pk_free_valid && !pk_same && !b_in_min && free_drop_one[pk_free_class];
+  wire a_in_min = min_pick[rp_class];
+  wire b_in_min = min_pick[pk_class];
+  wire [KW-1:0] drop_a = a_in_min ? {KW{1'b0}} : free_drop[rp_class];
+  wire drop_b = pk_valid && !pk_same && !b_in_min && free_drop_one[pk_class];
 
   // Committed change of the class whose minimum changes, taken at the new
   // minimum before its frees so the frees only cost a small correction
@@ -222,32 +280,11 @@ module pal_adm_acct (
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
       min_old = min_old | (min_prev[c] & {UW{min_pick[c]}});
       min_old_pos = min_old_pos | (over_pos[c] & {UW{min_pick[c]}});
-      min_new = min_new | (cfg_min[c*UW+:UW] & {UW{min_pick[c]}});
+      min_new = min_new | (min_s1[c] & {UW{min_pick[c]}});
       min_new_pos = min_new_pos | (min_gap_pos[c] & {UW{min_pick[c]}});
       min_new_drop = min_new_drop | (min_drop[c] & {KW{min_pick[c]}});
     end
   end
-
-  // Candidates for the admit-stage class, formed before the grant is known.
-  // Its frees are already in the free terms, so each candidate adds the
-  // effect of the grant or return and corrects the frees by at most five.
-  wire [KW-1:0] req_frees = frees[req_class];
-  wire [UW-1:0] req_cut = {{(UW - KW) {1'b0}}, req_frees};
-  wire [UW-1:0] req_pos = over_pos[req_class];
-  wire [UW:0] req_top_be = over_be[OW] ? {(UW + 1) {1'b0}} : over_be[UW:0];
-  wire [UW:0] req_left = {1'b0, req_pos} - {1'b0, ret_amount};
-  wire [UW-1:0] req_top_ret = req_left[UW] ? {UW{1'b0}} : req_left[UW-1:0];
-  wire [KW-1:0] req_drop = free_drop[req_class];
-  wire [KW-1:0] req_drop_be = (req_top_be < {1'b0, req_cut}) ? req_top_be[KW-1:0] : req_frees;
-  wire [KW-1:0] req_drop_ret = (req_top_ret < req_cut) ? req_top_ret[KW-1:0] : req_frees;
-
-  wire [OW-1:0] req_over_be = req_over + {1'b0, cfg_be_max} - {1'b0, req_cut};
-  wire [OW-1:0] req_over_one = req_over + {{UW{1'b0}}, 1'b1} - {1'b0, req_cut};
-  wire [OW-1:0] req_over_ret = req_over - {1'b0, ret_amount} - {1'b0, req_cut};
-  wire [UW-1:0] req_usage = usage[req_class];
-  wire [UW-1:0] req_usage_be = req_usage + cfg_be_max - req_cut;
-  wire [UW-1:0] req_usage_one = req_usage + {{(UW - 1) {1'b0}}, 1'b1} - req_cut;
-  wire [UW-1:0] req_usage_ret = req_usage - ret_amount - req_cut;
 
   // Grant and return events of this cycle. A best-effort packet of one
   // cell takes its reservation and returns all but one cell at once, so it
@@ -259,43 +296,53 @@ module pal_adm_acct (
   wire req_rise = freed_pos[req_class];
   wire die_rise = freed_pos[die_class];
 
-  // Free pool and usage sum before any grant or return
+  // Reservations and returns concern the best-effort classes alone, so their
+  // committed change is formed for both classes ahead of the class select
+  wire [UW-1:0] rise_be_of[0:BE_CLASSES-1];
+  wire [UW-1:0] fall_ret_of[0:BE_CLASSES-1];
+  generate
+    for (g = 0; g < BE_CLASSES; g = g + 1) begin : g_be_change
+      localparam integer CLS = PAL_LOSSLESS + g;
+      wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[CLS]};
+      wire [  OW:0] over_be_freed = {over[CLS][OW-1], over[CLS]} + {2'b00, be_max} - {2'b00, cut};
+      wire [UW-1:0] top = freed_pos[CLS] ? over_freed[CLS][UW-1:0] : {UW{1'b0}};
+      // Reservation: all of it above the minimum, or the part past it
+      assign rise_be_of[g] = freed_pos[CLS] ? be_max :
+          over_be_freed[OW] ? {UW{1'b0}} : over_be_freed[UW-1:0];
+      // Return: at most the part above the minimum
+      assign fall_ret_of[g] = (ret_amount < top) ? ret_amount : top;
+    end
+  endgenerate
+
+  wire [UW-1:0] rise_be = rise_be_of[req_class[0]];
+  wire [UW-1:0] fall_ret = fall_ret_of[req_class[0]];
+
+  // Free pool: the admit-stage event first, then a die credit as a last
+  // choice between two sums, so the late credit decision adds no carry chain
   wire [TW-1:0] pool_base = free_pool + {{(TW - KW) {1'b0}}, drop_a} +
       {{(TW - 1) {1'b0}}, drop_b} + {{(TW - UW) {1'b0}}, min_old} +
       {{(TW - UW) {1'b0}}, min_old_pos} + {{(TW - KW) {1'b0}}, min_new_drop} -
       {{(TW - UW) {1'b0}}, min_new} - {{(TW - UW) {1'b0}}, min_new_pos};
+  wire [UW-1:0] pool_rise = req_big ? rise_be : {{(UW - 1) {1'b0}}, req_one && req_rise};
+  wire [UW-1:0] pool_fall = req_ret ? fall_ret : {UW{1'b0}};
+  wire [TW-1:0] pool_req = pool_base + {{(TW - UW) {1'b0}}, pool_fall} -
+      {{(TW - UW) {1'b0}}, pool_rise};
+  wire [TW-1:0] pool_req_less = pool_base + {{(TW - UW) {1'b0}}, pool_fall} -
+      {{(TW - UW) {1'b0}}, pool_rise} - {{(TW - 1) {1'b0}}, 1'b1};
+  wire [TW-1:0] pool_next = (die_found && die_rise) ? pool_req_less : pool_req;
+
+  // Usage sum, likewise
   wire [UW-1:0] sum_base = sum_used - sum_frees;
-
-  // Every outcome, picked once the grant is known
-  wire [TW-1:0] pool_big = pool_base - {{(TW - UW - 1) {1'b0}}, req_top_be} +
-      {{(TW - UW) {1'b0}}, req_pos} + {{(TW - KW) {1'b0}}, req_drop_be} -
-      {{(TW - KW) {1'b0}}, req_drop};
-  wire [TW-1:0] pool_less = pool_base - {{(TW - 1) {1'b0}}, 1'b1};
-  wire [TW-1:0] pool_ret = pool_base + {{(TW - UW) {1'b0}}, req_pos} -
-      {{(TW - UW) {1'b0}}, req_top_ret} + {{(TW - KW) {1'b0}}, req_drop_ret} -
-      {{(TW - KW) {1'b0}}, req_drop};
-  wire [TW-1:0] pool_ret_less = pool_ret - {{(TW - 1) {1'b0}}, 1'b1};
-  wire [UW-1:0] sum_big = sum_used - sum_frees + cfg_be_max;
-  wire [UW-1:0] sum_one = sum_used - sum_frees + {{(UW - 1) {1'b0}}, 1'b1};
-  wire [UW-1:0] sum_ret = sum_used - sum_frees - ret_amount;
-  wire [UW-1:0] sum_ret_one = sum_ret + {{(UW - 1) {1'b0}}, 1'b1};
-
-  wire one_rise = (req_one && req_rise) || (die_found && die_rise);
-
-  reg [TW-1:0] pool_next;
-  reg [UW-1:0] sum_next;
+  reg [UW-1:0] sum_req;
   always @(*) begin
-    if (req_big) begin
-      pool_next = pool_big;
-      sum_next  = sum_big;
-    end else if (req_ret) begin
-      pool_next = (die_found && die_rise) ? pool_ret_less : pool_ret;
-      sum_next  = die_found ? sum_ret_one : sum_ret;
-    end else begin
-      pool_next = one_rise ? pool_less : pool_base;
-      sum_next  = (req_one || die_found) ? sum_one : sum_base;
-    end
+    if (req_big) sum_req = sum_base + be_max;
+    else if (req_ret) sum_req = sum_base - ret_amount;
+    else if (req_one) sum_req = sum_base + {{(UW - 1) {1'b0}}, 1'b1};
+    else sum_req = sum_base;
   end
+  wire [UW-1:0] sum_req_more = sum_base + {{(UW - 1) {1'b0}}, 1'b1} -
+      (req_ret ? ret_amount : {UW{1'b0}});
+  wire [UW-1:0] sum_next = die_found ? sum_req_more : sum_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,22 +354,6 @@ module pal_adm_acct (
     end
   end
 
-  // Usage of the admit-stage class after its event
-  reg [OW-1:0] req_over_next;
-  reg [UW-1:0] req_usage_next;
-  always @(*) begin
-    if (req_big) begin
-      req_over_next  = req_over_be;
-      req_usage_next = req_usage_be;
-    end else if (req_one) begin
-      req_over_next  = req_over_one;
-      req_usage_next = req_usage_one;
-    end else begin
-      req_over_next  = req_over_ret;
-      req_usage_next = req_usage_ret;
-    end
-  end
-
   // Per-class state
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
@@ -330,22 +361,46 @@ module pal_adm_acct (
       wire min_here = min_pick[g];
       wire req_here = req_changes && (req_class == cls);
       wire die_here = die_found && (die_class == cls);
+      wire one_here = die_here || (req_here && req_one);
       reg [OW-1:0] over_next;
       reg [UW-1:0] usage_next;
+      wire [UW-1:0] pos_next = over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
+      wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
+      wire [NW-1:0] pos_wide = {3'b000, pos_next};
+      wire [NW-1:0] need_next = (alpha >= 3'd3) ? (pos_wide >> (alpha - 3'd3)) :
+          (pos_wide << (3'd3 - alpha));
 
-      always @(*) begin
-        if (min_here) begin
-          over_next  = over_min[g];
-          usage_next = usage_freed[g];
-        end else if (req_here) begin
-          over_next  = req_over_next;
-          usage_next = req_usage_next;
-        end else if (die_here) begin
-          over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
-          usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
-        end else begin
-          over_next  = over_freed[g];
-          usage_next = usage_freed[g];
+      if (g < PAL_LOSSLESS) begin : g_lossless
+        always @(*) begin
+          if (min_here) begin
+            over_next  = over_min[g];
+            usage_next = usage_freed[g];
+          end else if (one_here) begin
+            over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
+            usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
+          end else begin
+            over_next  = over_freed[g];
+            usage_next = usage_freed[g];
+          end
+        end
+      end else begin : g_be
+        always @(*) begin
+          if (min_here) begin
+            over_next  = over_min[g];
+            usage_next = usage_freed[g];
+          end else if (req_here && req_big) begin
+            over_next  = over_freed[g] + {1'b0, be_max};
+            usage_next = usage_freed[g] + be_max;
+          end else if (req_here && req_ret) begin
+            over_next  = over_freed[g] - {1'b0, ret_amount};
+            usage_next = usage_freed[g] - ret_amount;
+          end else if (one_here) begin
+            over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
+            usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
+          end else begin
+            over_next  = over_freed[g];
+            usage_next = usage_freed[g];
+          end
         end
       end
 
@@ -354,23 +409,31 @@ module pal_adm_acct (
           usage[g]    <= {UW{1'b0}};
           over[g]     <= OVER_RST;
           over_pos[g] <= {UW{1'b0}};
+          need[g]     <= {NW{1'b0}};
           min_prev[g] <= PAL_RST_MIN;
+          min_diff[g] <= 1'b0;
         end else begin
           usage[g]    <= usage_next;
           over[g]     <= over_next;
-          over_pos[g] <= over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
-          if (min_here) min_prev[g] <= cfg_min[g*UW+:UW];
+          over_pos[g] <= pos_next;
+          need[g]     <= need_next;
+          if (min_here) min_prev[g] <= min_s1[g];
+          min_diff[g] <= cfg_min[g*UW+:UW] != (min_here ? min_s1[g] : min_prev[g]);
         end
       end
     end
 
+    // Outstanding die credits, each sum formed ahead of the late credit pick
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_cred
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
       wire issue = die_found && die_grant[g];
       wire spend = use_valid && (use_class == cls);
+      wire [UW-1:0] cred_more = out_cred[g] + {{(UW - 1) {1'b0}}, 1'b1};
+      wire [UW-1:0] cred_less = out_cred[g] - {{(UW - 1) {1'b0}}, 1'b1};
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) out_cred[g] <= {UW{1'b0}};
-        else out_cred[g] <= out_cred[g] + {{(UW - 1) {1'b0}}, issue} - {{(UW - 1) {1'b0}}, spend};
+        else if (issue && !spend) out_cred[g] <= cred_more;
+        else if (spend && !issue) out_cred[g] <= cred_less;
       end
     end
   endgenerate

@@ -793,9 +793,12 @@ module tb;
     src_rate[0] = 0;
     begin
       automatic int pairs = u_adm.u_pal_adm_chk.n_be_pair;
+      automatic int t0 = cycle;
       cycles(2000);
-      $display("adm: %0d reservations by one best-effort class right after the other",
-               u_adm.u_pal_adm_chk.n_be_pair - pairs);
+      // Pairs depend on where frees fall, so wait a bounded time for one
+      while (u_adm.u_pal_adm_chk.n_be_pair == pairs && cycle - t0 < 8000) @(negedge clk);
+      $display("adm: %0d reservations by one best-effort class right after the other in %0d cycles",
+               u_adm.u_pal_adm_chk.n_be_pair - pairs, cycle - t0);
       check(u_adm.u_pal_adm_chk.n_be_pair > pairs, "no back-to-back reservations in the flood");
     end
     pk_mask = 8'hC1;
