@@ -86,6 +86,8 @@ module pal_lnk (
   localparam integer INIT_LAST = PAL_INIT_PERIOD - 1;
   localparam [4:0] INIT_RELOAD = INIT_LAST[4:0];
   localparam [7:0] COUNT_MAX = 8'hFF;
+  localparam integer QUIET_CYCLES = 4 * PAL_INIT_PERIOD;
+  localparam [7:0] QUIET_RELOAD = QUIET_CYCLES[7:0];
 
   // Session tags
   reg  [PAL_TAG_W-1:0] own_tag;
@@ -121,9 +123,28 @@ module pal_lnk (
   wire                 got_init_ack;
   wire                 echo_matches;
 
-  assign got_init = rc_init_valid && (rc_init_subtype == PAL_CTRL_INIT);
-  assign got_init_ack = rc_init_valid && (rc_init_subtype == PAL_CTRL_INIT_ACK);
+  // Stay silent for a while after reset. A tag restarts at reset, so an
+  // INIT_ACK still in flight for the last incarnation could match it; the
+  // echoes seen while silent move the new tag past them instead.
+  reg  [7:0] quiet_left;
+  wire       quiet;
+
+  assign quiet = quiet_left != 8'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet_left <= QUIET_RELOAD;
+    else if (quiet) quiet_left <= quiet_left - 8'd1;
+  end
+
+  assign got_init = rc_init_valid && !quiet && (rc_init_subtype == PAL_CTRL_INIT);
+  assign got_init_ack = rc_init_valid && !quiet && (rc_init_subtype == PAL_CTRL_INIT_ACK);
   assign echo_matches = rc_init_echo == own_tag;
+
+  // An INIT_ACK with a new sender tag in ACTIVE means the peer began a new
+  // session, so it is taken as an INIT
+  wire peer_new;
+
+  assign peer_new = got_init || (got_init_ack && (rc_init_tag != peer_tag));
 
   // Next-state decisions
   reg  [PAL_LK_W-1:0] state_next;
@@ -181,7 +202,7 @@ module pal_lnk (
         end
 
         PAL_LK_ACTIVE: begin
-          if (got_init) begin
+          if (peer_new) begin
             // The peer was reset or re-inited
             flush_now = 1'b1;
             if (phy_link_up) begin
@@ -256,12 +277,15 @@ module pal_lnk (
       if (enter_init) begin
         own_tag    <= own_tag + 1'b1;
         peer_known <= 1'b0;
+      end else if (quiet && rc_init_valid && (rc_init_subtype == PAL_CTRL_INIT_ACK)) begin
+        own_tag <= rc_init_echo + 1'b1;
       end
 
       // Learn the peer's tag from any INIT or INIT_ACK seen in INIT, and from
       // the INIT that starts a flush in ACTIVE
       if (rc_init_valid && !sw_reinit &&
-          ((lk_state == PAL_LK_INIT && phy_link_up) || (lk_state == PAL_LK_ACTIVE && got_init))) begin
+          ((lk_state == PAL_LK_INIT && phy_link_up && !quiet) ||
+           (lk_state == PAL_LK_ACTIVE && peer_new))) begin
         peer_tag   <= rc_init_tag;
         peer_known <= 1'b1;
       end
@@ -291,7 +315,7 @@ module pal_lnk (
         if (lk_state != PAL_LK_INIT) periodic_due <= 1'b0;
 
         // Issue the next request once the previous one is gone
-        if (!lk_ctrl_req) begin
+        if (!lk_ctrl_req && !quiet) begin
           if (answer_due) begin
             answer_due      <= 1'b0;
             lk_ctrl_req     <= 1'b1;

@@ -687,17 +687,24 @@ module tb;
 
     $display("lnk: INIT_ACK flits seen in ACTIVE");
     n = sent_count[0];
-    send(1, SUB_INIT_ACK, model_own + 1, model_peer, 0);
     send(1, SUB_INIT_ACK, model_own, model_peer + 1, 0);
     send(1, SUB_INIT_ACK, model_own, model_peer, 1);
     wait_cycles(60);
     check(sent_count[0] == n && state[0] == ACTIVE,
-          "INIT_ACK with a foreign tag or echo was answered");
+          "INIT_ACK with a foreign echo or the active bit was answered");
     send(1, SUB_INIT_ACK, model_own, model_peer, 0);
     wait_cycles(60);
     check(sent_count[0] == n + 1 && state[0] == ACTIVE && !flush[0],
           "INIT_ACK without the active bit was not answered once");
     check(last_tag[0] == model_peer, "answer carries a wrong tag");
+
+    $display("lnk: INIT_ACK with a new sender tag in ACTIVE");
+    write_reg(0, 12'h008, 5'b11111);
+    send(1, SUB_INIT_ACK, model_own + 1, model_peer, 0);
+    wait_cycles(DELAY + 4);
+    check(state[0] == INIT, "INIT_ACK with a new sender tag was not taken as an INIT");
+    read_reg(0, 12'h008, value);
+    check(value[2], "no peer INIT interrupt for an INIT_ACK with a new sender tag");
 
     $display("lnk: two bridges, reset of both in ACTIVE, then bring-up");
     rst_n[0]   = 0;
