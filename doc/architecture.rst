@@ -370,6 +370,10 @@ Receive checker (``pal_rxchk``) to the other units
        (sequence field), echoed tag (ack field) and the sender-active bit.
    * - ``rc_normal_valid``
      - A normal flit passed CRC and the header checks.
+   * - ``rc_dup``
+     - Pulse: a duplicate data flit was dropped. Besides counting it, the
+       coalescer treats it as an ack owed again, so a control flit carries
+       the ack within the coalescing bound although the ack has not moved.
    * - ``rc_crc_err`` ... ``rc_flit_rcvd``
      - Counter events.
    * - ``co_ledger_sent[c]``, ``co_ledger_rcvd[c]``

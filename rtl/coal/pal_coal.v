@@ -5,6 +5,7 @@ module pal_coal (
     input  wire        rst_n,
     input  wire [ 9:0] rc_ack_local,
     input  wire        rc_nak_req,
+    input  wire        rc_dup,
     input  wire        rc_cred_valid,
     input  wire [31:0] rc_cred_field,
     input  wire        rb_release_valid,
@@ -80,6 +81,8 @@ module pal_coal (
   wire                      active;
   wire                      news;
   wire                      news_next;
+  reg                       dup_owed;
+  wire                      dup_owed_next;
   wire    [  PAL_SEQ_W-1:0] ack_sent_next;
   wire                      nak_next;
   wire    [PAL_TIMER_W-1:0] coal_count_next;
@@ -164,8 +167,11 @@ module pal_coal (
   assign active = lk_state == PAL_LK_ACTIVE;
   assign ack_sent_next = lk_flush ? NO_ACK : (pk_fields_take ? co_ack_seq : ack_sent);
   assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~pk_fields_take));
-  assign news = (co_ack_seq != ack_sent) | (|pending);
-  assign news_next = (rc_ack_local != ack_sent_next) | (|pending_next);
+  // A duplicate means the peer missed an ack, so the ack is owed again even
+  // though it has not moved
+  assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~pk_fields_take));
+  assign news = (co_ack_seq != ack_sent) | (|pending) | dup_owed;
+  assign news_next = (rc_ack_local != ack_sent_next) | (|pending_next) | dup_owed_next;
 
   assign coal_count_next = (pk_fields_take || lk_flush || !news) ? {PAL_TIMER_W{1'b0}} :
       (coal_count == TIMER_MAX) ? coal_count : coal_count + 1'b1;
@@ -203,6 +209,7 @@ module pal_coal (
       older         <= {(NC * NC) {1'b0}};
       rotate        <= {PAL_CLASS_W{1'b0}};
       ack_sent      <= NO_ACK;
+      dup_owed      <= 1'b0;
       coal_count    <= {PAL_TIMER_W{1'b0}};
       refresh_count <= {PAL_TIMER_W{1'b0}};
     end else begin
@@ -212,6 +219,7 @@ module pal_coal (
       older         <= older_next;
       rotate        <= rotate_next;
       ack_sent      <= ack_sent_next;
+      dup_owed      <= dup_owed_next;
       coal_count    <= coal_count_next;
       refresh_count <= refresh_count_next;
     end

@@ -362,6 +362,7 @@ module pal_bridge (
         .rst_n(rst_n),
         .rc_ack_local(rc_ack_local),
         .rc_nak_req(rc_nak_req),
+        .rc_dup(rc_dup),
         .rc_cred_valid(rc_cred_valid),
         .rc_cred_field(rc_cred_field),
         .rb_release_valid(rb_release_valid),

@@ -12,6 +12,7 @@ module tb;
   logic        rst_n = 1'b0;
   logic [ 9:0] rc_ack_local = '1;
   logic        rc_nak_req = 1'b0;
+  logic        rc_dup = 1'b0;
   logic        rc_cred_valid = 1'b0;
   logic [31:0] rc_cred_field = '0;
   logic        rb_release_valid = 1'b0;
@@ -41,6 +42,7 @@ module tb;
       .rst_n              (rst_n),
       .rc_ack_local       (rc_ack_local),
       .rc_nak_req         (rc_nak_req),
+      .rc_dup             (rc_dup),
       .rc_cred_valid      (rc_cred_valid),
       .rc_cred_field      (rc_cred_field),
       .rb_release_valid   (rb_release_valid),
@@ -72,6 +74,7 @@ module tb;
   int    m_ack;
   int    m_ack_sent;
   bit    m_nak;
+  bit    m_dup;
   int    m_coal;
   int    m_refresh;
   bit    m_req;
@@ -196,7 +199,7 @@ module tb;
     bit pend[CLASSES];
     int q[$];
     active = (lk_state == LK_ACTIVE);
-    news   = (m_ack != m_ack_sent) || (m_age.size() != 0);
+    news   = (m_ack != m_ack_sent) || (m_age.size() != 0) || m_dup;
 
     if (lk_flush) begin
       for (int c = 0; c < CLASSES; c++) begin
@@ -208,6 +211,7 @@ module tb;
       m_age.delete();
       m_ack_sent = 1023;
       m_nak      = 1'b0;
+      m_dup      = 1'b0;
       m_rotate   = 0;
     end else begin
       // What a take carried
@@ -219,6 +223,7 @@ module tb;
       end
       if (rb_release_valid) m_total[rb_release_class] = mod(m_total[rb_release_class] + 1);
       m_nak = rc_nak_req || (m_nak && !pk_fields_take);
+      m_dup = rc_dup || (m_dup && !pk_fields_take);
 
       // Pending classes keep their age; new ones join at the back
       foreach (m_age[i]) if (m_total[m_age[i]] != m_sent[m_age[i]]) q.push_back(m_age[i]);
@@ -251,7 +256,7 @@ module tb;
     else if (m_coal < 65535) m_coal++;
     if (pk_fields_take || lk_flush || !active) m_refresh = 0;
     else if (m_refresh < 65535) m_refresh++;
-    news_next = (m_ack != m_ack_sent) || (m_age.size() != 0);
+    news_next = (m_ack != m_ack_sent) || (m_age.size() != 0) || m_dup;
     m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) ||
                                     m_refresh >= lk_cfg_refresh);
   endtask
@@ -273,11 +278,13 @@ module tb;
       rb_release_valid = 1'b1;
       rb_release_class = 3'($urandom);
       rc_nak_req       = 1'b1;
+      rc_dup           = 1'b1;
       pk_fields_take   = 1'b1;
     end else begin
       rb_release_valid = release_pct > 0 && ($urandom % 100) < release_pct;
       do rb_release_class = 3'($urandom); while (!release_mask[rb_release_class]);
       rc_nak_req = ($urandom % 1000) < nak_pct;
+      rc_dup = ($urandom % 1000) < nak_pct;
       if (take_off) pk_fields_take = 1'b0;
       else if (take_wait > 0) begin
         take_wait--;
