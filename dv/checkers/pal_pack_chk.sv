@@ -6,6 +6,8 @@ module pal_pack_chk (
     input logic [31:0] adm_q_count,
     input logic [95:0] co_credit_avail,
     input logic rp_window_open,
+    input logic [9:0] rp_next_seq,
+    input logic [9:0] rp_send_seq,
     input logic rp_rpl_valid,
     input logic [2:0] lk_state,
     input logic lk_tx_en,
@@ -117,6 +119,12 @@ module pal_pack_chk (
   ) && !$past(
       rp_rpl_valid
   ));
+  a_commit_replay_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_commit_valid |-> $past(
+      rp_send_seq
+  ) == $past(
+      rp_next_seq
+  ));
   a_take_gate :
   assert property (@(posedge clk) disable iff (!rst_n) pk_rpl_take |-> $past(
       rp_rpl_valid
@@ -150,6 +158,8 @@ bind pal_pack pal_pack_chk u_pal_pack_chk (
     .adm_q_count(adm_q_count),
     .co_credit_avail(co_credit_avail),
     .rp_window_open(rp_window_open),
+    .rp_next_seq(rp_next_seq),
+    .rp_send_seq(rp_send_seq),
     .rp_rpl_valid(rp_rpl_valid),
     .lk_state(lk_state),
     .lk_tx_en(lk_tx_en),
@@ -175,4 +185,78 @@ bind pal_pack pal_pack_chk u_pal_pack_chk (
     .pk_tx_idle(pk_tx_idle),
     .pk_flit_sent(pk_flit_sent),
     .pk_lost(pk_lost)
+);
+
+// Commit stage assertions
+module pal_pack_sched_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [31:0] adm_q_count,
+    input logic [95:0] co_credit_avail,
+    input logic new_go,
+    input logic [2:0] new_class,
+    input logic [2:0] take,
+    input logic carry_valid,
+    input logic [2:0] carry_class,
+    input logic [1:0] carry_slots
+);
+
+  // Commits are at least four cycles apart, which the registered choice relies on
+  a_commit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) new_go |=> !new_go [* 3]);
+
+  // The cells taken, chosen a cycle early, still fit the head cache and credit
+  a_take_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go |-> {1'b0, take} <= adm_q_count[new_class*4+:4]);
+  a_take_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go |-> {9'd0, take} <= co_credit_avail[new_class*12+:12]);
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go |-> take <= ((carry_valid && carry_slots == 2'd3) ? 3'd3 : 3'd4));
+
+  // The carry class goes first and no flit is empty
+  a_carry_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      new_go && carry_valid |-> new_class == carry_class);
+  a_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) new_go |-> take != 3'd0 || carry_valid);
+
+endmodule
+
+bind pal_pack_sched pal_pack_sched_chk u_pal_pack_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adm_q_count(adm_q_count),
+    .co_credit_avail(co_credit_avail),
+    .new_go(new_go),
+    .new_class(new_class),
+    .take(take),
+    .carry_valid(carry_valid),
+    .carry_class(carry_class),
+    .carry_slots(carry_slots)
+);
+
+// Cell read assertions
+module pal_pack_fetch_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic issue,
+    input logic [2:0] step,
+    input logic [2:0] count
+);
+
+  // Every step, and so every read, names one of the five descriptor cells
+  a_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> step < 3'd5 && count <= 3'd5);
+
+endmodule
+
+bind pal_pack_fetch pal_pack_fetch_chk u_pal_pack_fetch_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .issue(issue),
+    .step (step),
+    .count(count)
 );

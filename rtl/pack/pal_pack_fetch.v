@@ -45,6 +45,7 @@ module pal_pack_fetch (
   localparam TAG_W = 1 + 1 + 2 + 2 + 1 + 1 + WORDS + 2 + PAL_SEQ_W + 3 + PAL_SLOT_W + 4 +
       PAL_TAG_W + 1;
   localparam DEPTH = PAL_TX_RD_LAT;
+  localparam STEPS = 8;
 
   input wire clk;
   input wire rst_n;
@@ -122,7 +123,12 @@ module pal_pack_fetch (
   wire [1:0] index = step[1:0] - {1'b0, lead};
   wire use_carry = carry_in && step == 3'd1;
   wire capture = carry_out && step == count - 3'd1;
-  wire [PAL_TX_CELL_W-1:0] read_cell = cells[step*PAL_TX_CELL_W+:PAL_TX_CELL_W];
+
+  // Pad the cell list to every step value, so no read can index past it
+  wire [STEPS*PAL_TX_CELL_W-1:0] cells_padded = {
+    {(STEPS - PAL_FLIT_CELLS) * PAL_TX_CELL_W{1'b0}}, cells
+  };
+  wire [PAL_TX_CELL_W-1:0] read_cell = cells_padded[step*PAL_TX_CELL_W+:PAL_TX_CELL_W];
 
   // Payload words of this beat, flit word 1 to 4 * slots
   reg [WORDS-1:0] words;

@@ -147,6 +147,14 @@ module pal_pack_sched (
   reg [PAL_CLASSES*DEFICIT_W-1:0] deficit;
   reg [PAL_CLASS_W-1:0] current;
 
+  // Class choice and cell counts made one cycle ahead of the commit
+  reg pick_ready_s1;
+  reg [PAL_CLASS_W-1:0] pick_class_s1;
+  reg pick_replenish_s1;
+  reg [PAL_CLASSES-1:0] pick_eligible_s1;
+  reg [PAL_CLASSES*3-1:0] fit_s1;
+  reg [PAL_CLASSES*DEFICIT_W-1:0] refill_s1;
+
   // Pick the first set bit at or after a starting class
   function [PAL_CLASS_W:0] rr_pick;
     input [PAL_CLASSES-1:0] mask;
@@ -166,6 +174,7 @@ module pal_pack_sched (
   reg [PAL_CLASSES-1:0] eligible;
   reg [PAL_CLASSES-1:0] positive;
   reg [PAL_CLASSES-1:0] refill_positive;
+  reg [PAL_CLASSES*DEFICIT_W-1:0] refill;
   reg [PAL_CLASSES-1:0] empty;
   reg [PAL_CLASSES*3-1:0] fit_cells;
   reg [PAL_CLASSES-1:0] drain_ready;
@@ -184,6 +193,7 @@ module pal_pack_sched (
     eligible = {PAL_CLASSES{1'b0}};
     positive = {PAL_CLASSES{1'b0}};
     refill_positive = {PAL_CLASSES{1'b0}};
+    refill = {PAL_CLASSES * DEFICIT_W{1'b0}};
     empty = {PAL_CLASSES{1'b0}};
     fit_cells = {PAL_CLASSES * 3{1'b0}};
     drain_ready = {PAL_CLASSES{1'b0}};
@@ -206,33 +216,49 @@ module pal_pack_sched (
                               lk_cfg_quantum[c*PAL_QUANTUM_W+:PAL_QUANTUM_W]};
       positive[c] = !deficit_c[DEFICIT_W-1] && deficit_c != 0;
       refill_positive[c] = !refill_c[DEFICIT_W-1] && refill_c != 0;
+      refill[c*DEFICIT_W+:DEFICIT_W] = refill_c;
     end
   end
 
-  // Deficit round robin choice
+  // Deficit round robin choice for the next cycle
   wire [PAL_CLASS_W:0] pick_positive = rr_pick(eligible & positive, current);
   wire [PAL_CLASSES-1:0] refill_set = (|(eligible & refill_positive)) ?
       (eligible & refill_positive) : eligible;
   wire [PAL_CLASS_W:0] pick_refill = rr_pick(refill_set, current + 1'b1);
-  wire replenish = !carry_valid && !pick_positive[PAL_CLASS_W];
-  wire [PAL_CLASS_W-1:0] new_class = carry_valid ? carry_class :
+  wire pick_replenish = !carry_valid && !pick_positive[PAL_CLASS_W];
+  wire [PAL_CLASS_W-1:0] pick_class = carry_valid ? carry_class :
       (pick_positive[PAL_CLASS_W] ? pick_positive[PAL_CLASS_W-1:0] : pick_refill[PAL_CLASS_W-1:0]);
-  wire new_ready = carry_valid || pick_refill[PAL_CLASS_W];
+  wire pick_ready = carry_valid || pick_refill[PAL_CLASS_W];
+
+  // Commit from the registered choice. Count and credit only grow between
+  // the two cycles, except through this packer's own commits, which are at
+  // least four cycles apart, so the registered fit never overspends.
+  wire [PAL_CLASS_W-1:0] new_class = pick_class_s1;
+  wire new_ready = pick_ready_s1;
+  wire data_ready = rp_rpl_valid || (rp_window_open && (carry_valid || |eligible));
+
+  // The replay descriptor drops for a cycle whenever its pointer moves, so a
+  // pointer behind the next number also holds back new flits
+  wire replay_pending = rp_rpl_valid || rp_send_seq != rp_next_seq;
 
   // Boundary priority
   wire can_commit = !fetch_busy && !lk_flush && phy_link_up;
   wire ctrl_state = lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE;
   wire data_state = lk_tx_en && lk_state == PAL_LK_ACTIVE;
-  wire ctrl_go = can_commit && lk_ctrl_req && ctrl_state;
-  wire replay_go = can_commit && !ctrl_go && data_state && rp_rpl_valid;
-  wire new_go = can_commit && !ctrl_go && data_state && !rp_rpl_valid && rp_window_open &&
-      new_ready;
-  wire normal_go = can_commit && !ctrl_go && !replay_go && !new_go && data_state &&
+  wire ctrl_sel = lk_ctrl_req && ctrl_state;
+  wire replay_sel = !ctrl_sel && data_state && rp_rpl_valid;
+  wire new_sel = !ctrl_sel && data_state && !replay_pending && rp_window_open && new_ready;
+  wire ctrl_go = can_commit && ctrl_sel;
+  wire replay_go = can_commit && replay_sel;
+  wire new_go = can_commit && new_sel;
+
+  // A class that shows only in this cycle still holds back a control flit
+  wire normal_go = can_commit && !ctrl_go && !new_go && data_state && !data_ready &&
       co_ctrl_req && !pipe_busy;
   assign job_go = ctrl_go || replay_go || new_go || normal_go;
 
   // Layout of the new flit
-  wire [2:0] take = fit_cells[new_class*3+:3];
+  wire [2:0] take = fit_s1[new_class*3+:3];
   wire [VIS_W-1:0] head_cells = adm_q_cell[new_class*VIS_W+:VIS_W];
   wire [PAL_HEAD_VIS-1:0] head_eop = adm_q_eop[new_class*PAL_HEAD_VIS+:PAL_HEAD_VIS];
   wire [1:0] carry_in = carry_valid ? carry_slots : 2'd0;
@@ -266,7 +292,7 @@ module pal_pack_sched (
   wire [4:0] replay_span = {3'd0, rp_rpl_start} + {1'b0, rp_rpl_slots};
   wire [2:0] replay_count = replay_span[4:2] + {2'd0, replay_span[1:0] != 2'd0};
 
-  // Job handed to the fetch stage
+  // Job handed to the fetch stage, chosen without the commit gate
   always @* begin
     job_kind = KIND_NEW;
     job_seq = rp_next_seq;
@@ -280,7 +306,7 @@ module pal_pack_sched (
     job_carry_out = carry_next;
     job_echo = {PAL_TAG_W{1'b0}};
     job_active = 1'b0;
-    if (ctrl_go) begin
+    if (ctrl_sel) begin
       job_kind = KIND_INIT;
       job_seq = lk_ctrl_tag;
       job_type = lk_ctrl_subtype;
@@ -293,7 +319,7 @@ module pal_pack_sched (
       job_carry_out = 1'b0;
       job_echo = lk_ctrl_echo;
       job_active = lk_ctrl_active;
-    end else if (replay_go) begin
+    end else if (replay_sel) begin
       job_kind = KIND_REPLAY;
       job_seq = rp_rpl_seq;
       job_type = rp_rpl_class;
@@ -304,7 +330,7 @@ module pal_pack_sched (
       job_count = replay_count;
       job_carry_in = 1'b0;
       job_carry_out = 1'b0;
-    end else if (!new_go) begin
+    end else if (!new_sel) begin
       job_kind = KIND_NORMAL;
       job_seq = rp_send_seq;
       job_type = PAL_CTRL_NORMAL;
@@ -325,7 +351,8 @@ module pal_pack_sched (
   wire [PAL_TX_CELL_W-1:0] drain_cell = adm_q_cell[drain_class*VIS_W+:PAL_TX_CELL_W];
   wire drain_eop = adm_q_eop[drain_class*PAL_HEAD_VIS];
 
-  // Next deficits
+  // Next deficits. The refilled value was summed in the pick cycle, and no
+  // commit falls between, so the deficit it came from still holds.
   reg [PAL_CLASSES*DEFICIT_W-1:0] deficit_next;
   reg [DEFICIT_W-1:0] value;
   integer d;
@@ -334,9 +361,7 @@ module pal_pack_sched (
     deficit_next = deficit;
     for (d = 0; d < PAL_CLASSES; d = d + 1) begin
       value = deficit[d*DEFICIT_W+:DEFICIT_W];
-      if (replenish && eligible[d])
-        value = value + {{(DEFICIT_W - PAL_QUANTUM_W) {1'b0}},
-                         lk_cfg_quantum[d*PAL_QUANTUM_W+:PAL_QUANTUM_W]};
+      if (pick_replenish_s1 && pick_eligible_s1[d]) value = refill_s1[d*DEFICIT_W+:DEFICIT_W];
       if (empty[d] && !value[DEFICIT_W-1]) value = {DEFICIT_W{1'b0}};
       if (new_class == d[PAL_CLASS_W-1:0]) value = value - {{(DEFICIT_W - 3) {1'b0}}, take};
       if ($signed(value) < $signed(DEFICIT_FLOOR)) value = DEFICIT_FLOOR;
@@ -356,13 +381,27 @@ module pal_pack_sched (
       drain <= {PAL_CLASSES{1'b0}};
       deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
       current <= {PAL_CLASS_W{1'b0}};
+      pick_ready_s1 <= 1'b0;
+      pick_class_s1 <= {PAL_CLASS_W{1'b0}};
+      pick_replenish_s1 <= 1'b0;
+      pick_eligible_s1 <= {PAL_CLASSES{1'b0}};
+      fit_s1 <= {PAL_CLASSES * 3{1'b0}};
+      refill_s1 <= {PAL_CLASSES * DEFICIT_W{1'b0}};
     end else if (lk_flush) begin
       carry_valid <= 1'b0;
       open_packet <= {PAL_CLASSES{1'b0}};
       drain <= drain | open_packet;
       deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
       current <= {PAL_CLASS_W{1'b0}};
+      pick_ready_s1 <= 1'b0;
     end else begin
+      // Drop the choice in a commit cycle, because it saw the old state
+      pick_ready_s1 <= pick_ready && !new_go;
+      pick_class_s1 <= pick_class;
+      pick_replenish_s1 <= pick_replenish;
+      pick_eligible_s1 <= eligible;
+      fit_s1 <= fit_cells;
+      refill_s1 <= refill;
       if (new_go) begin
         carry_valid <= carry_next;
         carry_class <= new_class;

@@ -235,7 +235,7 @@ module tb;
     logic [31:0] cred;
     int at;
   } fields_t;
-  fields_t fields_q[$];
+  fields_t fields_q  [$];
   fields_t fields_old[$];
 
   // INIT requests committed
@@ -374,11 +374,13 @@ module tb;
 
   // Checks of a committed data flit against the model
   task automatic on_commit();
-    int c, k, start, m, fit, slots, first, nc, cnt, cr, ccls, dh, eop;
+    int c, k, start, m, fit, slots, first, nc, cnt, cr, ccls, dh, dp, eop;
     logic [1919:0] payload;
     int cells[5];
     c  = pk_commit_class;
     dh = (now - 1) % HIST;
+    // The class and its cell count are chosen in the cycle before the commit
+    dp = (now - 2) % HIST;
     check(model_on, "commit while the model is off");
     check(h_tx_en[dh] && h_window[dh] && !h_rpl[dh] && h_state[dh] == ACTIVE,
           "commit without tx enable, open window or with a replay pending");
@@ -387,8 +389,8 @@ module tb;
     start = stream_pos[c] % 4;
     k = (start == 0) ? 0 : 4 - start;
     m = pk_sent_valid ? int'(pk_sent_cells) : 0;
-    cnt = h_count[dh][c];
-    cr = h_credit[dh][c];
+    cnt = h_count[dp][c];
+    cr = h_credit[dp][c];
     fit = (k == 3) ? 3 : 4;
     if (cnt < fit) fit = cnt;
     if (cr < fit) fit = cr;
@@ -659,7 +661,9 @@ module tb;
       if (pk_rpl_take) begin
         check(replaying && rp_rpl_valid, "replay taken while none offered");
         replay_ptr = (replay_ptr + 1) % 1024;
-        replay_gap = 1;
+        // Hold the next descriptor back for up to four cycles, as the replay
+        // controller does when an ack moves its pointer
+        replay_gap = $urandom_range(4, 1);
         last_take  = now;
         if (replay_ptr == next_seq) replaying = 0;
       end
@@ -912,8 +916,9 @@ module tb;
     rd_pipe1_v = 0;
     model_reset();
 
-    // Phase 1: work visible in the first cycle after reset
-    $display("[%0d] phase 1: access in the first cycle after reset", now);
+    // Phase 1: work visible in the first cycle after reset is chosen in that
+    // cycle and committed in the next
+    $display("[%0d] phase 1: commit in the second cycle after reset", now);
     model_on = 1;
     enq_pct[3] = 100;
     pkt_max = 2;
@@ -924,7 +929,10 @@ module tb;
     rst_n = 1'b1;
     @(posedge clk);
     #0.2;
-    check(pk_commit_valid || pk_deq_valid, "no commit in the first cycle after reset");
+    check(!pk_commit_valid && !pk_deq_valid, "commit before the class choice after reset");
+    @(posedge clk);
+    #0.2;
+    check(pk_commit_valid && pk_deq_valid, "no commit in the second cycle after reset");
     cycles(8);
     check(first_beat_time != 0, "no beat after reset");
     drain_all(400);
@@ -947,7 +955,7 @@ module tb;
       lat = first_beat_time - h_vis_time[c] - 1;
       $display("[%0d] class %0d latency from head-cache visibility to beat 0: %0d cycles", now, c,
                lat);
-      check(lat <= 6, $sformatf("idle latency %0d above 6 cycles", lat));
+      check(lat <= 7, $sformatf("idle latency %0d above 7 cycles", lat));
       drain_all(400);
     end
 
