@@ -68,6 +68,7 @@ module pal_rpl_chk #(
   logic owned[CELLS];
   seq_t owner[CELLS];
   logic [2:0] owner_class[CELLS];
+  logic owner_lost[CELLS];
   longint ack_time[SEQS];
   longint cycle;
   seq_t past_oldest;
@@ -79,11 +80,12 @@ module pal_rpl_chk #(
   logic free_acked_ok;
   logic free_not_shown_ok;
   logic free_one_flit_ok;
+  logic free_lost_ok;
   logic progress_ok;
-  int   free_total;
+  int free_total;
 
   always_comb begin
-    int frees;
+    int   frees;
     logic have_owner;
     seq_t first_owner;
     frees = (int'(pk_commit_start) + int'(pk_commit_slots)) / 4;
@@ -98,6 +100,7 @@ module pal_rpl_chk #(
     free_acked_ok = 1'b1;
     free_not_shown_ok = 1'b1;
     free_one_flit_ok = 1'b1;
+    free_lost_ok = 1'b1;
     free_total = 0;
     have_owner = 1'b0;
     first_owner = '0;
@@ -108,9 +111,11 @@ module pal_rpl_chk #(
         free_total++;
         if (!owned[cell_id]) free_owned_ok = 1'b0;
         else begin
-          if (!rp_flush_busy && in_live(owner[cell_id], rp_oldest, rp_next_seq)) free_acked_ok = 1'b0;
+          if (!rp_flush_busy && in_live(owner[cell_id], rp_oldest, rp_next_seq))
+            free_acked_ok = 1'b0;
           if (rp_rpl_valid && rp_rpl_seq == owner[cell_id]) free_not_shown_ok = 1'b0;
           if (owner_class[cell_id] != rp_free_class) free_one_flit_ok = 1'b0;
+          if (owner_lost[cell_id] != (rp_lost_cnt != 0)) free_lost_ok = 1'b0;
           if (have_owner && owner[cell_id] != first_owner) free_one_flit_ok = 1'b0;
           have_owner  = 1'b1;
           first_owner = owner[cell_id];
@@ -148,8 +153,16 @@ module pal_rpl_chk #(
         if (rp_free_valid[k]) owned[rp_free_cell[k*CELL_W+:CELL_W]] <= 1'b0;
       end
 
+      // Cells of flits still unacked at a flush are lost
+      if (lk_flush && !rp_flush_busy) begin
+        for (int c = 0; c < CELLS; c++) begin
+          if (owned[c] && in_live(owner[c], rp_oldest, rp_next_seq)) owner_lost[c] <= 1'b1;
+        end
+      end
+
       if (pk_commit_valid) begin
         for (int k = 0; k < (int'(pk_commit_start) + int'(pk_commit_slots)) / 4; k++) begin
+          owner_lost[pk_commit_cells[k*CELL_W+:CELL_W]] <= rp_flush_busy || lk_flush;
           owned[pk_commit_cells[k*CELL_W+:CELL_W]] <= 1'b1;
           owner[pk_commit_cells[k*CELL_W+:CELL_W]] <= rp_next_seq;
           owner_class[pk_commit_cells[k*CELL_W+:CELL_W]] <= pk_commit_class;
@@ -160,26 +173,32 @@ module pal_rpl_chk #(
 
   // Window
   a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rp_flush_busy || off(rp_next_seq, rp_oldest) <= WINDOW_MAX + HEADROOM)
+  assert property (@(posedge clk) disable iff (!rst_n) rp_flush_busy || off(
+      rp_next_seq, rp_oldest
+  ) <= WINDOW_MAX + HEADROOM)
   else $error("rpl: %0d flits unacked", off(rp_next_seq, rp_oldest));
 
   a_window_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rp_window_open |-> !rp_flush_busy
-          && off(rp_next_seq, rp_oldest) < window_limit($past(lk_cfg_window)))
+  assert property (@(posedge clk) disable iff (!rst_n) rp_window_open |-> !rp_flush_busy && off(
+      rp_next_seq, rp_oldest
+  ) < window_limit(
+      $past(lk_cfg_window)
+  ))
   else $error("rpl: window open beyond its limit");
 
   a_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pk_commit_valid |-> off(rp_next_seq, walk_seq) < RING)
+  assert property (@(posedge clk) disable iff (!rst_n) pk_commit_valid |-> off(
+      rp_next_seq, walk_seq
+  ) < RING)
   else $error("rpl: commit of %0d lands on a live descriptor", rp_next_seq);
 
   // Replay presentation
   a_rpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_rpl_valid && !pk_rpl_take |=> !rp_rpl_valid
-          || $stable({rp_rpl_seq, rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}))
+          || $stable(
+      {rp_rpl_seq, rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}
+  ))
   else $error("rpl: presented descriptor changed before take");
 
   a_rpl_withdraw :
@@ -191,27 +210,39 @@ module pal_rpl_chk #(
   a_rpl_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_rpl_valid |-> !rp_flush_busy && rp_rpl_seq == rp_send_seq
-          && in_live(rp_rpl_seq, rp_oldest, rp_next_seq))
+          && in_live(
+      rp_rpl_seq, rp_oldest, rp_next_seq
+  ))
   else $error("rpl: presented %0d outside the unacked range", rp_rpl_seq);
 
   a_send_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !rp_flush_busy |-> off(rp_send_seq, rp_oldest) <= off(rp_next_seq, rp_oldest))
+  assert property (@(posedge clk) disable iff (!rst_n) !rp_flush_busy |-> off(
+      rp_send_seq, rp_oldest
+  ) <= off(
+      rp_next_seq, rp_oldest
+  ))
   else $error("rpl: replay pointer outside the unacked range");
 
   // Replay order
   a_order_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_rpl_valid && pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start
-          |=> rp_timer_replay || rp_send_seq == seq_t'($past(rp_rpl_seq) + 1'b1)
-          || (rp_send_seq == rp_next_seq && seq_t'($past(rp_rpl_seq) + 1'b1) == $past(rp_next_seq)))
+          |=> rp_timer_replay || rp_send_seq == seq_t'($past(
+      rp_rpl_seq
+  ) + 1'b1) || (rp_send_seq == rp_next_seq && seq_t'($past(
+      rp_rpl_seq
+  ) + 1'b1) == $past(
+      rp_next_seq
+  )))
   else $error("rpl: replay did not step by one after a take");
 
   a_order_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rp_rpl_valid && pk_rpl_take) && !rc_ack_valid && !lk_flush && !lk_retrain_start
           && rp_send_seq != rp_next_seq && !rp_flush_busy
-          |=> rp_timer_replay || rp_send_seq == $past(rp_send_seq))
+          |=> rp_timer_replay || rp_send_seq == $past(
+      rp_send_seq
+  ))
   else $error("rpl: replay pointer moved without a cause");
 
   a_order_rewind :
@@ -240,6 +271,10 @@ module pal_rpl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) free_one_flit_ok)
   else $error("rpl: frees of one cycle mix flits or classes");
 
+  a_free_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) free_lost_ok)
+  else $error("rpl: lost count does not match the flush state of the freed flit");
+
   a_free_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
       rp_free_valid inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111} && free_total <= 4)
@@ -252,11 +287,22 @@ module pal_rpl_chk #(
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) progress_ok)
-  else $error("rpl: acked flit %0d not freed within %0d cycles (end %0d, oldest %0d, next %0d, acked at %0d, now %0d)", walk_seq, FREE_BOUND, walk_end, rp_oldest, rp_next_seq, ack_time[walk_seq], cycle);
+  else
+    $error(
+        "rpl: acked flit %0d not freed within %0d cycles (end %0d, oldest %0d, next %0d, acked at %0d, now %0d)",
+        walk_seq,
+        FREE_BOUND,
+        walk_end,
+        rp_oldest,
+        rp_next_seq,
+        ack_time[walk_seq],
+        cycle
+    );
 
   a_walk_runs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_go |=> walk_seq == seq_t'($past(walk_seq) + 1'b1) || walk_seq == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_go |=> walk_seq == seq_t'($past(
+      walk_seq
+  ) + 1'b1) || walk_seq == 0)
   else $error("rpl: walk stalled");
 
 endmodule

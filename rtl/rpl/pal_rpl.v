@@ -106,6 +106,9 @@ module pal_rpl (
   output reg rp_ack_progress;
   output wire rp_flush_busy;
 
+  // The walk frees a flit four cycles after its ack at the earliest. A packer
+  // that takes a flit in the cycle its ack arrives has then issued its cell
+  // reads before the cells can be reused.
   localparam RING = 1 << RING_W;
   localparam FREE_DELAY = 4;
   localparam COUNT_W = 3;
@@ -211,7 +214,8 @@ module pal_rpl (
   assign oldest_ack = ack_ok ? ack_next : oldest;
   assign retrain_move = lk_retrain_start && !flushing && !lk_flush;
 
-  // Run the replay timer in ACTIVE while flits are unacked
+  // Run the replay timer in ACTIVE while flits are unacked. A timer register
+  // of 0 expires in every running cycle, like 1.
   assign unacked_now = !flushing && (oldest != next_seq);
   assign timer_run = (lk_state == PAL_LK_ACTIVE) && unacked_now && !lk_flush;
   assign timer_inc = {1'b0, timer_cnt} + 1'b1;
@@ -226,7 +230,8 @@ module pal_rpl (
   assign ptr_fwd = (ack_ok && (ack_off > step_off)) ? oldest_ack : ptr_step;
   assign ptr_cand = repoint ? oldest_ack : ptr_fwd;
 
-  // Free acked descriptors a few cycles after the ack, all of them in a flush
+  // Free acked descriptors after the delay line, all of them in a flush. The
+  // oldest number stays frozen during a flush and marks the first lost flit.
   assign walk_end = flushing ? next_seq : ack_line[(FREE_DELAY-1)*SEQ_W+:SEQ_W];
   assign walk_go = walk_seq != walk_end;
   assign walk_lost = flushing && ((walk_seq - oldest) < unacked_span);
@@ -265,7 +270,10 @@ module pal_rpl (
   assign rewind_nxt = lk_flush ? {PAL_THRESH_W{1'b0}} :
       (rewind && (rewind_base != REWIND_SAT)) ? rewind_base + 1'b1 : rewind_base;
 
-  // Window limit, and room in the ring for the flits past the check
+  // Window limit, and room in the ring for the flits past the check. The
+  // second term shuts the window while the walk trails the acks, so the
+  // headroom flits never land on a descriptor that is still being freed.
+  // A window register of 0 acts as 1.
   assign window_eff = (lk_cfg_window == {PAL_WINDOW_W{1'b0}}) ? WIN_MIN :
       (lk_cfg_window > WIN_MAX) ? WIN_MAX : lk_cfg_window;
   assign window_used = next_nxt - oldest_nxt;

@@ -109,9 +109,7 @@ module tb;
       .rp_flush_busy(rp_flush_busy)
   );
 
-  // ------------------------------------------------------------------
   // Reference model, with flits numbered from 0 without wrap
-  // ------------------------------------------------------------------
   typedef struct {
     logic [2:0] cls;
     logic [1:0] start;
