@@ -72,6 +72,11 @@ module pal_cell_store_chk #(
     end
   end
 
+  // A read must find its cell still held, so freed data is never fetched
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_fire |-> used[rd_cell])
+  else $error("read of free cell %0d", rd_cell);
+
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n) !bad_free)
   else $error("pal_cell_store: free of a cell that is not in use");
