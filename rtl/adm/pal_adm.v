@@ -37,6 +37,9 @@ module pal_adm (
   `include "pal_params.vh"
   `include "pal_regs.vh"
 
+  localparam COUNT_W = 3;
+  localparam RP_FREES = 4;
+
   input wire clk;
   input wire rst_n;
 
@@ -58,14 +61,14 @@ module pal_adm (
   // Packer and replay controller
   input wire pk_deq_valid;
   input wire [PAL_CLASS_W-1:0] pk_deq_class;
-  input wire [2:0] pk_deq_count;
+  input wire [COUNT_W-1:0] pk_deq_count;
   input wire pk_rd_valid;
   input wire [PAL_TX_CELL_W-1:0] pk_rd_cell;
   input wire pk_free_valid;
   input wire [PAL_TX_CELL_W-1:0] pk_free_cell;
   input wire [PAL_CLASS_W-1:0] pk_free_class;
-  input wire [3:0] rp_free_valid;
-  input wire [4*PAL_TX_CELL_W-1:0] rp_free_cell;
+  input wire [RP_FREES-1:0] rp_free_valid;
+  input wire [RP_FREES*PAL_TX_CELL_W-1:0] rp_free_cell;
   input wire [PAL_CLASS_W-1:0] rp_free_class;
 
   // Head caches, read data and events
@@ -79,9 +82,9 @@ module pal_adm (
 
   localparam BEAT_W = PAL_DATA_W + PAL_CLASS_W + 1;
   localparam UW = PAL_COUNT_W;
-  localparam FREES = 5;
+  localparam FREES = RP_FREES + 1;
   localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
-  localparam [UW-1:0] ONE = 12'd1;
+  localparam [UW-1:0] ONE = {{(UW - 1) {1'b0}}, 1'b1};
 
   // Best-effort packet states
   localparam BE_W = 2;
@@ -114,8 +117,8 @@ module pal_adm (
   wire beat_lossless = beat_class < PAL_LOSSLESS;
   wire be_index = beat_class[0];
 
-  // Best-effort state of the beat's class; rest counts the reserved cells
-  // left after the beat's own cell
+  // Best-effort state of the beat's class. The rest is the count of reserved
+  // cells left after the beat's own cell.
   reg [BE_W-1:0] be_state[0:BE_CLASSES-1];
   reg [UW-1:0] be_rest[0:BE_CLASSES-1];
   wire [BE_W-1:0] beat_state = be_state[be_index];
@@ -130,6 +133,7 @@ module pal_adm (
   wire req_ok;
   wire req_take;
   wire [PAL_LOSSLESS-1:0] cred_avail;
+  wire [PAL_CLASSES-1:0] cred_avail_all = {{BE_CLASSES{1'b0}}, cred_avail};
   wire use_valid;
   reg ret_valid;
 
@@ -139,9 +143,10 @@ module pal_adm (
   wire [PAL_TX_CELL_W-1:0] wr_cell;
   wire wr_fire = wr_valid && wr_ready;
 
-  // Admit decision; a beat waits while the minimum of its class changes
+  // Admit a beat unless the minimum of its class is changing. The credit
+  // vector is padded to every class, so a best-effort class reads a zero.
   wire beat_go = beat_valid && !req_hold;
-  wire credited = beat_lossless && cred_avail[beat_class];
+  wire credited = beat_lossless && cred_avail_all[beat_class];
   wire be_first = !beat_lossless && (beat_state == BE_IDLE);
   wire be_pass = !beat_lossless && (beat_state == BE_PASS);
 
@@ -152,7 +157,7 @@ module pal_adm (
   assign beat_ready = beat_go && (wr_fire || (!beat_lossless &&
       ((be_first && !req_ok) || (beat_state == BE_DROP) || (beat_state == BE_CUT))));
 
-  // Cell end of packet, cut at the reservation
+  // Cut the packet at its reservation
   wire [UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
   wire          rest_zero = rest_now == {UW{1'b0}};
   wire          beat_eop = beat_last || (!beat_lossless && rest_zero);
@@ -184,7 +189,7 @@ module pal_adm (
       .die_credit_class(die_credit_class)
   );
 
-  // Best-effort packet state
+  // Track best-effort packets
   integer            b;
   reg     [BE_W-1:0] state_next;
   reg     [  UW-1:0] rest_next;
@@ -250,7 +255,7 @@ module pal_adm (
     end
   end
 
-  // Event pulses
+  // Register event pulses
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_be_drop    <= 1'b0;

@@ -30,6 +30,8 @@ module pal_adm_acct (
   `include "pal_params.vh"
   `include "pal_regs.vh"
 
+  localparam RP_FREES = 4;
+
   input wire clk;
   input wire rst_n;
   input wire [PAL_CLASSES*PAL_COUNT_W-1:0] cfg_min;
@@ -51,7 +53,7 @@ module pal_adm_acct (
   output wire [PAL_LOSSLESS-1:0] cred_avail;
   input wire ret_valid;
   input wire [PAL_COUNT_W-1:0] ret_amount;
-  input wire [3:0] rp_free_valid;
+  input wire [RP_FREES-1:0] rp_free_valid;
   input wire [PAL_CLASS_W-1:0] rp_free_class;
   input wire pk_free_valid;
   input wire [PAL_CLASS_W-1:0] pk_free_class;
@@ -61,8 +63,8 @@ module pal_adm_acct (
   localparam UW = PAL_COUNT_W;
   localparam OW = PAL_COUNT_W + 1;
   localparam TW = 16;
-  localparam NW = UW + 3;
   localparam KW = 3;
+  localparam NW = UW + PAL_ALPHA_W;
   localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
   localparam integer POOL_I = PAL_TX_CELLS;
   localparam integer FREE_RST_I = POOL_I - PAL_CLASSES * PAL_RST_MIN;
@@ -71,7 +73,10 @@ module pal_adm_acct (
   localparam [TW-1:0] FREE_RST = FREE_RST_I[TW-1:0];
   localparam [OW-1:0] OVER_RST = {1'b0, {UW{1'b0}}} - {1'b0, PAL_RST_MIN};
 
-  // Accounting state, exact in every cycle
+  // Alpha of a share equal to the free pool
+  localparam [PAL_ALPHA_W-1:0] ALPHA_UNITY = 3'd3;
+
+  // Accounting state
   reg [UW-1:0] usage[0:PAL_CLASSES-1];
   reg [OW-1:0] over[0:PAL_CLASSES-1];
   reg [UW-1:0] over_pos[0:PAL_CLASSES-1];
@@ -94,8 +99,14 @@ module pal_adm_acct (
   reg [UW-1:0] min_s1[0:PAL_CLASSES-1];
   reg [UW-1:0] cap_s1[0:PAL_LOSSLESS-1];
 
-  wire [KW-1:0] rp_count_in = {2'b00, rp_free_valid[0]} + {2'b00, rp_free_valid[1]} +
-      {2'b00, rp_free_valid[2]} + {2'b00, rp_free_valid[3]};
+  reg [KW-1:0] rp_count_in;
+
+  always @(*) begin
+    rp_count_in = {KW{1'b0}};
+    for (c = 0; c < RP_FREES; c = c + 1) begin
+      rp_count_in = rp_count_in + {{(KW - 1) {1'b0}}, rp_free_valid[c]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,9 +157,9 @@ module pal_adm_acct (
     end
   end
 
-  // Frees applied this cycle per class
+  // Count the frees of each class
   wire pk_same = pk_class == rp_class;
-  wire [KW-1:0] pk_one = {2'b00, pk_valid};
+  wire [KW-1:0] pk_one = {{(KW - 1) {1'b0}}, pk_valid};
   wire [UW-1:0] sum_frees = {{(UW - KW) {1'b0}}, rp_count} + {{(UW - KW) {1'b0}}, pk_one};
 
   wire [KW-1:0] frees[0:PAL_CLASSES-1];
@@ -164,13 +175,13 @@ module pal_adm_acct (
   // pick below starts from flops
   reg  [PAL_CLASSES-1:0] min_diff;
 
-  // Lowest class first when several differ, one-hot so no index is decoded
+  // Pick the lowest differing class as a one-hot
   wire [PAL_CLASSES-1:0] min_pick = min_diff & (~min_diff + {{(PAL_CLASSES - 1) {1'b0}}, 1'b1});
 
   // A class whose minimum is changing takes no grant and no return this cycle
   assign req_hold = min_diff[req_class];
 
-  // Pool tests shared by all classes
+  // Test the pool for every class
   wire pool_pos = !free_pool[TW-1] && (free_pool != {TW{1'b0}});
   wire sum_room = sum_used < POOL;
   wire sum_be_room = sum_used <= be_room;
@@ -189,7 +200,7 @@ module pal_adm_acct (
     end
   endgenerate
 
-  // Best-effort reservation test for the beat at the admit stage
+  // Test a best-effort reservation
   wire [OW-1:0] req_over = over[req_class];
   wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, be_max};
   wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
@@ -199,7 +210,7 @@ module pal_adm_acct (
 
   assign req_ok = req_be ? be_ok : take_ok[req_class];
 
-  // Die credits, round robin over the lossless classes that qualify
+  // Pick die credits round robin
   wire [PAL_LOSSLESS-1:0] die_req;
   wire [PAL_LOSSLESS-1:0] die_grant;
   wire                    die_found;
@@ -231,7 +242,7 @@ module pal_adm_acct (
     end
   end
 
-  // Each class after its frees, and after a minimum change
+  // Apply frees and minimum changes
   wire [OW-1:0] over_freed[0:PAL_CLASSES-1];
   wire [UW-1:0] usage_freed[0:PAL_CLASSES-1];
   wire [OW-1:0] over_min[0:PAL_CLASSES-1];
@@ -250,7 +261,7 @@ module pal_adm_acct (
       assign over_min[g] = min_gap[g] - {1'b0, cut};
       assign min_gap_pos[g] = min_gap[g][OW-1] ? {UW{1'b0}} : min_gap[g][UW-1:0];
       assign freed_pos[g] = !over[g][OW-1] && (over_pos[g] >= cut);
-      // Committed falls by the frees that came out of the shared part
+      // Drop the committed total by shared frees
       assign free_drop_one[g] = over_pos[g] != {UW{1'b0}};
       assign free_drop[g] = (over_pos[g] < cut) ? over_pos[g][KW-1:0] : frees[g];
       assign min_drop[g] = (min_gap_pos[g] < cut) ? min_gap_pos[g][KW-1:0] : frees[g];
@@ -306,10 +317,10 @@ module pal_adm_acct (
       wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[CLS]};
       wire [  OW:0] over_be_freed = {over[CLS][OW-1], over[CLS]} + {2'b00, be_max} - {2'b00, cut};
       wire [UW-1:0] top = freed_pos[CLS] ? over_freed[CLS][UW-1:0] : {UW{1'b0}};
-      // Reservation: all of it above the minimum, or the part past it
+      // Count the reservation above the minimum
       assign rise_be_of[g] = freed_pos[CLS] ? be_max :
           over_be_freed[OW] ? {UW{1'b0}} : over_be_freed[UW-1:0];
-      // Return: at most the part above the minimum
+      // Limit a return to the part above the minimum
       assign fall_ret_of[g] = (ret_amount < top) ? ret_amount : top;
     end
   endgenerate
@@ -331,7 +342,7 @@ module pal_adm_acct (
       {{(TW - UW) {1'b0}}, pool_rise} - {{(TW - 1) {1'b0}}, 1'b1};
   wire [TW-1:0] pool_next = (die_found && die_rise) ? pool_req_less : pool_req;
 
-  // Usage sum, likewise
+  // Form the usage sum the same way
   wire [UW-1:0] sum_base = sum_used - sum_frees;
   reg [UW-1:0] sum_req;
   always @(*) begin
@@ -354,7 +365,7 @@ module pal_adm_acct (
     end
   end
 
-  // Per-class state
+  // Update each class
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
@@ -366,9 +377,9 @@ module pal_adm_acct (
       reg [UW-1:0] usage_next;
       wire [UW-1:0] pos_next = over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
       wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
-      wire [NW-1:0] pos_wide = {3'b000, pos_next};
-      wire [NW-1:0] need_next = (alpha >= 3'd3) ? (pos_wide >> (alpha - 3'd3)) :
-          (pos_wide << (3'd3 - alpha));
+      wire [NW-1:0] pos_wide = {{(NW - UW) {1'b0}}, pos_next};
+      wire [NW-1:0] need_next = (alpha >= ALPHA_UNITY) ? (pos_wide >> (alpha - ALPHA_UNITY)) :
+          (pos_wide << (ALPHA_UNITY - alpha));
 
       if (g < PAL_LOSSLESS) begin : g_lossless
         always @(*) begin
@@ -423,7 +434,7 @@ module pal_adm_acct (
       end
     end
 
-    // Outstanding die credits, each sum formed ahead of the late credit pick
+    // Count outstanding die credits
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_cred
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
       wire issue = die_found && die_grant[g];
@@ -438,7 +449,7 @@ module pal_adm_acct (
     end
   endgenerate
 
-  // Credit output
+  // Register the die credit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       die_credit_valid <= 1'b0;

@@ -1,48 +1,89 @@
 // Credit and ack coalescer
 
 module pal_coal (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 9:0] rc_ack_local,
-    input  wire        rc_nak_req,
-    input  wire        rc_dup,
-    input  wire        rc_cred_valid,
-    input  wire [31:0] rc_cred_field,
-    input  wire        rb_release_valid,
-    input  wire [ 2:0] rb_release_class,
-    input  wire        pk_sent_valid,
-    input  wire [ 2:0] pk_sent_class,
-    input  wire [ 2:0] pk_sent_cells,
-    input  wire        pk_fields_take,
-    input  wire [ 2:0] lk_state,
-    input  wire        lk_flush,
-    input  wire [87:0] lk_cfg_credit_limit,
-    input  wire [15:0] lk_cfg_coal_bound,
-    input  wire [15:0] lk_cfg_refresh,
-    output reg  [ 9:0] co_ack_seq,
-    output reg         co_nak,
-    output reg  [15:0] co_cred0,
-    output reg  [15:0] co_cred1,
-    output reg         co_ctrl_req,
-    output reg  [95:0] co_credit_avail,
-    output wire [95:0] co_ledger_sent,
-    output wire [95:0] co_ledger_rcvd
+    clk,
+    rst_n,
+    rc_ack_local,
+    rc_nak_req,
+    rc_dup,
+    rc_cred_valid,
+    rc_cred_field,
+    rb_release_valid,
+    rb_release_class,
+    pk_sent_valid,
+    pk_sent_class,
+    pk_sent_cells,
+    pk_fields_take,
+    lk_state,
+    lk_flush,
+    lk_cfg_credit_limit,
+    lk_cfg_coal_bound,
+    lk_cfg_refresh,
+    co_ack_seq,
+    co_nak,
+    co_cred0,
+    co_cred1,
+    co_ctrl_req,
+    co_credit_avail,
+    co_ledger_sent,
+    co_ledger_rcvd
 );
 
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam COUNT_W = 3;
+  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Receive checker and receive buffer
+  input wire [PAL_SEQ_W-1:0] rc_ack_local;
+  input wire rc_nak_req;
+  input wire rc_dup;
+  input wire rc_cred_valid;
+  input wire [CRED_FIELD_W-1:0] rc_cred_field;
+  input wire rb_release_valid;
+  input wire [PAL_CLASS_W-1:0] rb_release_class;
+
+  // Packer
+  input wire pk_sent_valid;
+  input wire [PAL_CLASS_W-1:0] pk_sent_class;
+  input wire [COUNT_W-1:0] pk_sent_cells;
+  input wire pk_fields_take;
+
+  // Link control and configuration
+  input wire [PAL_LK_W-1:0] lk_state;
+  input wire lk_flush;
+  input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_credit_limit;
+  input wire [PAL_TIMER_W-1:0] lk_cfg_coal_bound;
+  input wire [PAL_TIMER_W-1:0] lk_cfg_refresh;
+
+  // Fields for the next flit and the far-end ledger
+  output reg [PAL_SEQ_W-1:0] co_ack_seq;
+  output reg co_nak;
+  output reg [PAL_CRED_ENTRY_W-1:0] co_cred0;
+  output reg [PAL_CRED_ENTRY_W-1:0] co_cred1;
+  output reg co_ctrl_req;
+  output reg [PAL_CLASSES*PAL_TOTAL_W-1:0] co_credit_avail;
+  output wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent;
+  output wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd;
+
   localparam TW = PAL_TOTAL_W;
   localparam NC = PAL_CLASSES;
   localparam [PAL_SEQ_W-1:0] NO_ACK = {PAL_SEQ_W{1'b1}};
   localparam [PAL_TIMER_W-1:0] TIMER_MAX = {PAL_TIMER_W{1'b1}};
+  localparam [PAL_CRED_ENTRY_W-1:0] ENTRY_VALID = 1 << PAL_CRED_VALID_BIT;
+  localparam [PAL_CRED_ENTRY_W-1:0] ENTRY0_RST = ENTRY_VALID;
+  localparam [PAL_CRED_ENTRY_W-1:0] ENTRY1_RST = ENTRY_VALID | (1 << PAL_CRED_CLASS_LSB);
 
-  // Released totals and the last value sent of each
+  // Released totals and the last value sent
   reg     [      NC*TW-1:0] total;
   reg     [      NC*TW-1:0] sent;
   reg     [         NC-1:0] pending;
 
-  // older[j*NC+i] is set when class j became pending before class i
+  // Bit j*NC+i is set when class j became pending before class i
   reg     [      NC*NC-1:0] older;
   reg     [PAL_CLASS_W-1:0] rotate;
 
@@ -127,7 +168,7 @@ module pal_coal (
     end
   end
 
-  // Age order: a class that becomes pending is younger than every other
+  // Order classes by age, a newly pending class youngest
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
       for (j = 0; j < NC; j = j + 1) begin
@@ -158,16 +199,16 @@ module pal_coal (
       .index(oldest_class)
   );
 
-  // Rotation for the first entry, restarting at class 0 after a flush
+  // Rotate the first entry, from class 0 after a flush
   assign rotate_next = lk_flush ? {PAL_CLASS_W{1'b0}} : pk_fields_take ? rotate + 1'b1 : rotate;
   assign rotate_after = rotate_next + 1'b1;
   assign cred1_class = oldest_found ? oldest_class : rotate_after;
 
-  // Ack, NAK and the control flit timers
+  // Time the ack, NAK and control flits
   assign active = lk_state == PAL_LK_ACTIVE;
   assign ack_sent_next = lk_flush ? NO_ACK : (pk_fields_take ? co_ack_seq : ack_sent);
   assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~pk_fields_take));
-  // A duplicate means the peer missed an ack, so the ack is owed again even
+  // Owe the ack again after a duplicate, because the peer missed it even
   // though it has not moved
   assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~pk_fields_take));
   assign news = (co_ack_seq != ack_sent) | (|pending) | dup_owed;
@@ -178,7 +219,7 @@ module pal_coal (
   assign refresh_count_next = (pk_fields_take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
       (refresh_count == TIMER_MAX) ? refresh_count : refresh_count + 1'b1;
 
-  // Far-end ledger and available credit
+  // Update the far-end ledger and available credit
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
       if (lk_flush) begin
@@ -187,7 +228,7 @@ module pal_coal (
       end else begin
         ledger_sent_next[c*TW+:TW] = ledger_sent[c*TW+:TW] +
             ((pk_sent_valid && pk_sent_class == c[PAL_CLASS_W-1:0]) ?
-             {{(TW - 3) {1'b0}}, pk_sent_cells} : {TW{1'b0}});
+             {{(TW - COUNT_W) {1'b0}}, pk_sent_cells} : {TW{1'b0}});
         if (entry1_valid && entry1_class == c[PAL_CLASS_W-1:0])
           ledger_rcvd_next[c*TW+:TW] = entry1_total;
         else if (entry0_valid && entry0_class == c[PAL_CLASS_W-1:0])
@@ -195,12 +236,13 @@ module pal_coal (
         else ledger_rcvd_next[c*TW+:TW] = ledger_rcvd[c*TW+:TW];
       end
       outstanding = ledger_sent_next[c*TW+:TW] - ledger_rcvd_next[c*TW+:TW];
-      headroom = {2'b00, lk_cfg_credit_limit[c*PAL_ALLOC_W+:PAL_ALLOC_W]} - {1'b0, outstanding};
+      headroom = {{(TW + 1 - PAL_ALLOC_W) {1'b0}}, lk_cfg_credit_limit[c*PAL_ALLOC_W+:PAL_ALLOC_W]} -
+          {1'b0, outstanding};
       avail_next[c*TW+:TW] = headroom[TW] ? {TW{1'b0}} : headroom[TW-1:0];
     end
   end
 
-  // Coalescer state
+  // Register coalescer state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       total         <= {(NC * TW) {1'b0}};
@@ -225,13 +267,13 @@ module pal_coal (
     end
   end
 
-  // Fields for the next flit
+  // Register the fields for the next flit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       co_ack_seq  <= NO_ACK;
       co_nak      <= 1'b0;
-      co_cred0    <= {1'b1, 3'd0, {TW{1'b0}}};
-      co_cred1    <= {1'b1, 3'd1, {TW{1'b0}}};
+      co_cred0    <= ENTRY0_RST;
+      co_cred1    <= ENTRY1_RST;
       co_ctrl_req <= 1'b0;
     end else begin
       co_ack_seq <= rc_ack_local;
@@ -244,7 +286,7 @@ module pal_coal (
     end
   end
 
-  // Ledger state
+  // Register the ledger
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ledger_sent     <= {(NC * TW) {1'b0}};

@@ -1,139 +1,209 @@
 // Link control
 
 module pal_lnk (
-    input wire clk,
-    input wire rst_n,
-
-    // APB and interrupt
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    // PHY
-    input  wire phy_link_up,
-    output reg  phy_retrain_req,
-    input  wire phy_retrain_ack,
-
-    // Receive checker
-    input wire       rc_init_valid,
-    input wire [2:0] rc_init_subtype,
-    input wire [9:0] rc_init_tag,
-    input wire [9:0] rc_init_echo,
-    input wire       rc_init_active,
-    input wire       rc_normal_valid,
-
-    // Replay controller and packer
-    input wire rp_retrain_req,
-    input wire rp_unacked,
-    input wire rp_ack_progress,
-    input wire rp_flush_busy,
-    input wire pk_ctrl_done,
-    input wire pk_tx_idle,
-
-    // Counter events
-    input wire       rc_crc_err,
-    input wire       rc_seq_err,
-    input wire       rc_hdr_err,
-    input wire       rc_dup,
-    input wire       rc_nak_rcvd,
-    input wire       rc_flit_rcvd,
-    input wire       pk_nak_sent,
-    input wire       pk_flit_sent,
-    input wire       pk_lost,
-    input wire       rp_rewind,
-    input wire       rp_timer_replay,
-    input wire [2:0] rp_lost_cnt,
-    input wire       adm_be_drop,
-    input wire       adm_oversize,
-    input wire       adm_credit_err,
-
-    // Link state and control flit requests
-    output reg [2:0] lk_state,
-    output reg       lk_tx_en,
-    output reg       lk_flush,
-    output reg       lk_retrain_start,
-    output reg       lk_relink,
-    output reg       lk_ctrl_req,
-    output reg [2:0] lk_ctrl_subtype,
-    output reg [9:0] lk_ctrl_tag,
-    output reg [9:0] lk_ctrl_echo,
-    output reg       lk_ctrl_active,
-
-    // Configuration
-    output wire [8*12-1:0] lk_cfg_min,
-    output wire [ 8*3-1:0] lk_cfg_alpha,
-    output wire [8*12-1:0] lk_cfg_cap,
-    output wire [ 8*8-1:0] lk_cfg_quantum,
-    output wire [8*11-1:0] lk_cfg_rx_alloc,
-    output wire [8*11-1:0] lk_cfg_credit_limit,
-    output wire [    11:0] lk_cfg_be_max,
-    output wire [     6:0] lk_cfg_window,
-    output wire [    15:0] lk_cfg_replay_timer,
-    output wire [     7:0] lk_cfg_replay_thresh,
-    output wire [    15:0] lk_cfg_coal_bound,
-    output wire [    15:0] lk_cfg_refresh
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    phy_link_up,
+    phy_retrain_req,
+    phy_retrain_ack,
+    rc_init_valid,
+    rc_init_subtype,
+    rc_init_tag,
+    rc_init_echo,
+    rc_init_active,
+    rc_normal_valid,
+    rp_retrain_req,
+    rp_unacked,
+    rp_ack_progress,
+    rp_flush_busy,
+    pk_ctrl_done,
+    pk_tx_idle,
+    rc_crc_err,
+    rc_seq_err,
+    rc_hdr_err,
+    rc_dup,
+    rc_nak_rcvd,
+    rc_flit_rcvd,
+    pk_nak_sent,
+    pk_flit_sent,
+    pk_lost,
+    rp_rewind,
+    rp_timer_replay,
+    rp_lost_cnt,
+    adm_be_drop,
+    adm_oversize,
+    adm_credit_err,
+    lk_state,
+    lk_tx_en,
+    lk_flush,
+    lk_retrain_start,
+    lk_relink,
+    lk_ctrl_req,
+    lk_ctrl_subtype,
+    lk_ctrl_tag,
+    lk_ctrl_echo,
+    lk_ctrl_active,
+    lk_cfg_min,
+    lk_cfg_alpha,
+    lk_cfg_cap,
+    lk_cfg_quantum,
+    lk_cfg_rx_alloc,
+    lk_cfg_credit_limit,
+    lk_cfg_be_max,
+    lk_cfg_window,
+    lk_cfg_replay_timer,
+    lk_cfg_replay_thresh,
+    lk_cfg_coal_bound,
+    lk_cfg_refresh
 );
 
   `include "pal_params.vh"
   `include "pal_flit.vh"
+  `include "pal_regs.vh"
 
+  localparam SUBTYPE_W = PAL_CLASS_W;
+  localparam LOST_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB and interrupt
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PAL_APB_ADDR_W-1:0] paddr;
+  input wire [PAL_APB_DATA_W-1:0] pwdata;
+  output wire [PAL_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // PHY
+  input wire phy_link_up;
+  output reg phy_retrain_req;
+  input wire phy_retrain_ack;
+
+  // Receive checker
+  input wire rc_init_valid;
+  input wire [SUBTYPE_W-1:0] rc_init_subtype;
+  input wire [PAL_TAG_W-1:0] rc_init_tag;
+  input wire [PAL_TAG_W-1:0] rc_init_echo;
+  input wire rc_init_active;
+  input wire rc_normal_valid;
+
+  // Replay controller and packer
+  input wire rp_retrain_req;
+  input wire rp_unacked;
+  input wire rp_ack_progress;
+  input wire rp_flush_busy;
+  input wire pk_ctrl_done;
+  input wire pk_tx_idle;
+
+  // Counter events
+  input wire rc_crc_err;
+  input wire rc_seq_err;
+  input wire rc_hdr_err;
+  input wire rc_dup;
+  input wire rc_nak_rcvd;
+  input wire rc_flit_rcvd;
+  input wire pk_nak_sent;
+  input wire pk_flit_sent;
+  input wire pk_lost;
+  input wire rp_rewind;
+  input wire rp_timer_replay;
+  input wire [LOST_W-1:0] rp_lost_cnt;
+  input wire adm_be_drop;
+  input wire adm_oversize;
+  input wire adm_credit_err;
+
+  // Link state and control flit requests
+  output reg [PAL_LK_W-1:0] lk_state;
+  output reg lk_tx_en;
+  output reg lk_flush;
+  output reg lk_retrain_start;
+  output reg lk_relink;
+  output reg lk_ctrl_req;
+  output reg [SUBTYPE_W-1:0] lk_ctrl_subtype;
+  output reg [PAL_TAG_W-1:0] lk_ctrl_tag;
+  output reg [PAL_TAG_W-1:0] lk_ctrl_echo;
+  output reg lk_ctrl_active;
+
+  // Configuration
+  output wire [PAL_CLASSES*PAL_COUNT_W-1:0] lk_cfg_min;
+  output wire [PAL_CLASSES*PAL_ALPHA_W-1:0] lk_cfg_alpha;
+  output wire [PAL_CLASSES*PAL_COUNT_W-1:0] lk_cfg_cap;
+  output wire [PAL_CLASSES*PAL_QUANTUM_W-1:0] lk_cfg_quantum;
+  output wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_rx_alloc;
+  output wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_credit_limit;
+  output wire [PAL_COUNT_W-1:0] lk_cfg_be_max;
+  output wire [PAL_WINDOW_W-1:0] lk_cfg_window;
+  output wire [PAL_TIMER_W-1:0] lk_cfg_replay_timer;
+  output wire [PAL_THRESH_W-1:0] lk_cfg_replay_thresh;
+  output wire [PAL_TIMER_W-1:0] lk_cfg_coal_bound;
+  output wire [PAL_TIMER_W-1:0] lk_cfg_refresh;
+
+  localparam INIT_TIMER_W = 5;
+  localparam QUIET_W = 8;
   localparam integer INIT_LAST = PAL_INIT_PERIOD - 1;
-  localparam [4:0] INIT_RELOAD = INIT_LAST[4:0];
-  localparam [7:0] COUNT_MAX = 8'hFF;
+  localparam [INIT_TIMER_W-1:0] INIT_RELOAD = INIT_LAST[INIT_TIMER_W-1:0];
+  localparam [PAL_THRESH_W-1:0] COUNT_MAX = {PAL_THRESH_W{1'b1}};
   localparam integer QUIET_CYCLES = 4 * PAL_INIT_PERIOD;
-  localparam [7:0] QUIET_RELOAD = QUIET_CYCLES[7:0];
+  localparam [QUIET_W-1:0] QUIET_RELOAD = QUIET_CYCLES[QUIET_W-1:0];
 
   // Session tags
-  reg  [PAL_TAG_W-1:0] own_tag;
-  reg  [PAL_TAG_W-1:0] peer_tag;
-  reg                  peer_known;
+  reg  [          PAL_TAG_W-1:0] own_tag;
+  reg  [          PAL_TAG_W-1:0] peer_tag;
+  reg                            peer_known;
 
   // Control flit scheduling
-  reg  [          4:0] init_timer;
-  reg                  periodic_due;
-  reg                  answer_due;
+  reg  [       INIT_TIMER_W-1:0] init_timer;
+  reg                            periodic_due;
+  reg                            answer_due;
 
   // Retrain tracking
-  reg                  retrain_pending;
-  reg                  retrain_pending_s2;
-  reg                  retrain_armed;
-  reg                  link_seen_down;
-  reg  [         19:0] retrain_timer;
-  reg  [          7:0] retrain_count;
-  reg  [          7:0] rewind_count;
+  reg                            retrain_pending;
+  reg                            retrain_pending_s2;
+  reg                            retrain_armed;
+  reg                            link_seen_down;
+  reg  [PAL_RETRAIN_TIMER_W-1:0] retrain_timer;
+  reg  [       PAL_THRESH_W-1:0] retrain_count;
+  reg  [       PAL_THRESH_W-1:0] rewind_count;
 
   // Register block
-  wire                 sw_reinit;
-  wire                 sw_retrain;
-  wire [          7:0] cfg_retrain_limit;
-  wire [         19:0] cfg_retrain_timeout;
-  reg                  evt_failed;
-  reg                  evt_retrain;
-  reg                  evt_peer_init;
-  reg                  init_entry;
+  wire                           sw_reinit;
+  wire                           sw_retrain;
+  wire [       PAL_THRESH_W-1:0] cfg_retrain_limit;
+  wire [PAL_RETRAIN_TIMER_W-1:0] cfg_retrain_timeout;
+  reg                            evt_failed;
+  reg                            evt_retrain;
+  reg                            evt_peer_init;
+  reg                            init_entry;
 
   // Received INIT and INIT_ACK
-  wire                 got_init;
-  wire                 got_init_ack;
-  wire                 echo_matches;
+  wire                           got_init;
+  wire                           got_init_ack;
+  wire                           echo_matches;
 
   // Stay silent for a while after reset. A tag restarts at reset, so an
-  // INIT_ACK still in flight for the last incarnation could match it; the
-  // echoes seen while silent move the new tag past them instead.
-  reg  [7:0] quiet_left;
-  wire       quiet;
+  // INIT_ACK still in flight from before could match it. Echoes seen while
+  // silent move the new tag past them.
+  reg  [            QUIET_W-1:0] quiet_left;
+  wire                           quiet;
 
-  assign quiet = quiet_left != 8'd0;
+  assign quiet = quiet_left != {QUIET_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet_left <= QUIET_RELOAD;
-    else if (quiet) quiet_left <= quiet_left - 8'd1;
+    else if (quiet) quiet_left <= quiet_left - 1'b1;
   end
 
   assign got_init = rc_init_valid && !quiet && (rc_init_subtype == PAL_CTRL_INIT);
@@ -147,22 +217,22 @@ module pal_lnk (
   assign peer_new = got_init || (got_init_ack && (rc_init_tag != peer_tag));
 
   // Next-state decisions
-  reg  [PAL_LK_W-1:0] state_next;
-  reg                 enter_init;
-  reg                 flush_now;
-  reg                 go_active;
-  reg                 go_retrain;
-  reg                 go_failed;
-  reg                 relink_now;
-  reg                 cancel_ctrl;
-  wire                retrain_trigger;
-  wire                retrain_wanted;
-  wire [         8:0] retrain_count_inc;
-  wire                retrain_over_limit;
+  reg  [  PAL_LK_W-1:0] state_next;
+  reg                   enter_init;
+  reg                   flush_now;
+  reg                   go_active;
+  reg                   go_retrain;
+  reg                   go_failed;
+  reg                   relink_now;
+  reg                   cancel_ctrl;
+  wire                  retrain_trigger;
+  wire                  retrain_wanted;
+  wire [PAL_THRESH_W:0] retrain_count_inc;
+  wire                  retrain_over_limit;
 
   assign retrain_trigger = (rp_retrain_req && retrain_armed) || sw_retrain || !phy_link_up;
   assign retrain_wanted = retrain_pending || retrain_trigger;
-  assign retrain_count_inc = {1'b0, retrain_count} + 9'd1;
+  assign retrain_count_inc = {1'b0, retrain_count} + 1'b1;
   assign retrain_over_limit = rp_unacked && (retrain_count_inc > {1'b0, cfg_retrain_limit});
 
   always @(*) begin
@@ -292,8 +362,7 @@ module pal_lnk (
     end
   end
 
-  // Control flit requests. A request is held until the packer commits it.
-  // The periodic one goes every 32 cycles in INIT, the answer once.
+  // Request control flits, each held until the packer commits it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_timer      <= INIT_RELOAD;
@@ -341,13 +410,13 @@ module pal_lnk (
         end
       end
 
-      // Time the periodic INIT or INIT_ACK; a new one wins over the issue above
+      // Time the periodic INIT or INIT_ACK. A new one wins over the issue above.
       if (enter_init) begin
         init_timer   <= INIT_RELOAD;
         periodic_due <= 1'b1;
       end else if (lk_state == PAL_LK_INIT && state_next == PAL_LK_INIT) begin
         init_timer <= init_timer - 1'b1;
-        if (init_timer == 5'd0) begin
+        if (init_timer == {INIT_TIMER_W{1'b0}}) begin
           init_timer   <= INIT_RELOAD;
           periodic_due <= 1'b1;
         end
@@ -355,16 +424,16 @@ module pal_lnk (
     end
   end
 
-  // Retrain stop, PHY handshake and limits
+  // Track the retrain stop, PHY handshake and limits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retrain_pending <= 1'b0;
       retrain_pending_s2 <= 1'b0;
       retrain_armed   <= 1'b1;
       link_seen_down  <= 1'b0;
-      retrain_timer   <= 20'd0;
-      retrain_count   <= 8'd0;
-      rewind_count    <= 8'd0;
+      retrain_timer   <= {PAL_RETRAIN_TIMER_W{1'b0}};
+      retrain_count   <= {PAL_THRESH_W{1'b0}};
+      rewind_count    <= {PAL_THRESH_W{1'b0}};
       phy_retrain_req <= 1'b0;
     end else begin
       // Hold the stop request until the packer is idle
@@ -387,15 +456,16 @@ module pal_lnk (
         link_seen_down <= 1'b0;
       else if (!phy_link_up) link_seen_down <= 1'b1;
 
-      if (go_retrain) retrain_timer <= 20'd0;
+      if (go_retrain) retrain_timer <= {PAL_RETRAIN_TIMER_W{1'b0}};
       else if (lk_state == PAL_LK_RETRAIN) retrain_timer <= retrain_timer + 1'b1;
 
-      // Retrains without ack progress; zero while nothing is unacked
-      if (rp_ack_progress || !rp_unacked || flush_now) retrain_count <= 8'd0;
-      else if (go_retrain && retrain_count != COUNT_MAX) retrain_count <= retrain_count_inc[7:0];
+      // Count retrains without ack progress
+      if (rp_ack_progress || !rp_unacked || flush_now) retrain_count <= {PAL_THRESH_W{1'b0}};
+      else if (go_retrain && retrain_count != COUNT_MAX)
+        retrain_count <= retrain_count_inc[PAL_THRESH_W-1:0];
 
-      // Rewinds since the last ack progress
-      if (rp_ack_progress || flush_now) rewind_count <= 8'd0;
+      // Count rewinds since the last ack progress
+      if (rp_ack_progress || flush_now) rewind_count <= {PAL_THRESH_W{1'b0}};
       else if (rp_rewind && rewind_count != COUNT_MAX) rewind_count <= rewind_count + 1'b1;
     end
   end

@@ -1,128 +1,205 @@
 // Link registers, counters and interrupt
 
 module pal_lnk_regs (
-    input wire clk,
-    input wire rst_n,
-
-    // APB
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    output reg  [31:0] prdata,
-    output reg         pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    // Status
-    input wire [2:0] lk_state,
-    input wire       phy_link_up,
-    input wire       phy_retrain_req,
-    input wire       rp_flush_busy,
-    input wire [7:0] lk_rewinds,
-    input wire [7:0] lk_retrains,
-    input wire [9:0] lk_own_tag,
-    input wire [9:0] lk_peer_tag,
-
-    // Link events
-    input wire lk_evt_failed,
-    input wire lk_evt_retrain,
-    input wire lk_evt_peer_init,
-    input wire lk_init_entry,
-
-    // Counter events
-    input wire       rc_crc_err,
-    input wire       rc_seq_err,
-    input wire       rc_hdr_err,
-    input wire       rc_dup,
-    input wire       rc_nak_rcvd,
-    input wire       rc_flit_rcvd,
-    input wire       pk_nak_sent,
-    input wire       pk_flit_sent,
-    input wire       pk_lost,
-    input wire       rp_rewind,
-    input wire       rp_timer_replay,
-    input wire [2:0] rp_lost_cnt,
-    input wire       adm_be_drop,
-    input wire       adm_oversize,
-    input wire       adm_credit_err,
-
-    // Software requests to link control
-    output reg lk_sw_reinit,
-    output reg lk_sw_retrain,
-
-    // Configuration
-    output wire [8*12-1:0] lk_cfg_min,
-    output wire [ 8*3-1:0] lk_cfg_alpha,
-    output wire [8*12-1:0] lk_cfg_cap,
-    output wire [ 8*8-1:0] lk_cfg_quantum,
-    output wire [8*11-1:0] lk_cfg_rx_alloc,
-    output wire [8*11-1:0] lk_cfg_credit_limit,
-    output reg  [    11:0] lk_cfg_be_max,
-    output reg  [     6:0] lk_cfg_window,
-    output reg  [    15:0] lk_cfg_replay_timer,
-    output reg  [     7:0] lk_cfg_replay_thresh,
-    output reg  [    15:0] lk_cfg_coal_bound,
-    output reg  [    15:0] lk_cfg_refresh,
-    output reg  [     7:0] lk_cfg_retrain_limit,
-    output reg  [    19:0] lk_cfg_retrain_timeout
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    lk_state,
+    phy_link_up,
+    phy_retrain_req,
+    rp_flush_busy,
+    lk_rewinds,
+    lk_retrains,
+    lk_own_tag,
+    lk_peer_tag,
+    lk_evt_failed,
+    lk_evt_retrain,
+    lk_evt_peer_init,
+    lk_init_entry,
+    rc_crc_err,
+    rc_seq_err,
+    rc_hdr_err,
+    rc_dup,
+    rc_nak_rcvd,
+    rc_flit_rcvd,
+    pk_nak_sent,
+    pk_flit_sent,
+    pk_lost,
+    rp_rewind,
+    rp_timer_replay,
+    rp_lost_cnt,
+    adm_be_drop,
+    adm_oversize,
+    adm_credit_err,
+    lk_sw_reinit,
+    lk_sw_retrain,
+    lk_cfg_min,
+    lk_cfg_alpha,
+    lk_cfg_cap,
+    lk_cfg_quantum,
+    lk_cfg_rx_alloc,
+    lk_cfg_credit_limit,
+    lk_cfg_be_max,
+    lk_cfg_window,
+    lk_cfg_replay_timer,
+    lk_cfg_replay_thresh,
+    lk_cfg_coal_bound,
+    lk_cfg_refresh,
+    lk_cfg_retrain_limit,
+    lk_cfg_retrain_timeout
 );
 
   `include "pal_params.vh"
   `include "pal_regs.vh"
 
-  localparam [31:0] WINDOW_MAX = PAL_WINDOW_MAX;
-  localparam [31:0] CELL_MAX = 32'd2048;
-  localparam [31:0] ALLOC_MAX = 32'd1024;
-  localparam [6:0] ARRAY_MIN = PAL_REG_MIN[11:5];
-  localparam [6:0] ARRAY_ALPHA = PAL_REG_ALPHA[11:5];
-  localparam [6:0] ARRAY_CAP = PAL_REG_CREDIT_CAP[11:5];
-  localparam [6:0] ARRAY_QUANTUM = PAL_REG_QUANTUM[11:5];
-  localparam [6:0] ARRAY_RX_ALLOC = PAL_REG_RX_ALLOC[11:5];
-  localparam [6:0] ARRAY_CREDIT_LIMIT = PAL_REG_CREDIT_LIMIT[11:5];
-  localparam [6:0] ARRAY_COUNTERS = PAL_REG_COUNTERS[11:5];
-  localparam [6:0] ARRAY_COUNTERS_HI = ARRAY_COUNTERS + 7'd1;
+  localparam LOST_W = 3;
 
-  integer                 i;
+  input wire clk;
+  input wire rst_n;
+
+  // APB
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PAL_APB_ADDR_W-1:0] paddr;
+  input wire [PAL_APB_DATA_W-1:0] pwdata;
+  output reg [PAL_APB_DATA_W-1:0] prdata;
+  output reg pready;
+  output wire pslverr;
+  output wire irq;
+
+  // Status
+  input wire [PAL_LK_W-1:0] lk_state;
+  input wire phy_link_up;
+  input wire phy_retrain_req;
+  input wire rp_flush_busy;
+  input wire [PAL_THRESH_W-1:0] lk_rewinds;
+  input wire [PAL_THRESH_W-1:0] lk_retrains;
+  input wire [PAL_TAG_W-1:0] lk_own_tag;
+  input wire [PAL_TAG_W-1:0] lk_peer_tag;
+
+  // Link events
+  input wire lk_evt_failed;
+  input wire lk_evt_retrain;
+  input wire lk_evt_peer_init;
+  input wire lk_init_entry;
+
+  // Counter events
+  input wire rc_crc_err;
+  input wire rc_seq_err;
+  input wire rc_hdr_err;
+  input wire rc_dup;
+  input wire rc_nak_rcvd;
+  input wire rc_flit_rcvd;
+  input wire pk_nak_sent;
+  input wire pk_flit_sent;
+  input wire pk_lost;
+  input wire rp_rewind;
+  input wire rp_timer_replay;
+  input wire [LOST_W-1:0] rp_lost_cnt;
+  input wire adm_be_drop;
+  input wire adm_oversize;
+  input wire adm_credit_err;
+
+  // Software requests to link control
+  output reg lk_sw_reinit;
+  output reg lk_sw_retrain;
+
+  // Configuration
+  output wire [PAL_CLASSES*PAL_COUNT_W-1:0] lk_cfg_min;
+  output wire [PAL_CLASSES*PAL_ALPHA_W-1:0] lk_cfg_alpha;
+  output wire [PAL_CLASSES*PAL_COUNT_W-1:0] lk_cfg_cap;
+  output wire [PAL_CLASSES*PAL_QUANTUM_W-1:0] lk_cfg_quantum;
+  output wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_rx_alloc;
+  output wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_credit_limit;
+  output reg [PAL_COUNT_W-1:0] lk_cfg_be_max;
+  output reg [PAL_WINDOW_W-1:0] lk_cfg_window;
+  output reg [PAL_TIMER_W-1:0] lk_cfg_replay_timer;
+  output reg [PAL_THRESH_W-1:0] lk_cfg_replay_thresh;
+  output reg [PAL_TIMER_W-1:0] lk_cfg_coal_bound;
+  output reg [PAL_TIMER_W-1:0] lk_cfg_refresh;
+  output reg [PAL_THRESH_W-1:0] lk_cfg_retrain_limit;
+  output reg [PAL_RETRAIN_TIMER_W-1:0] lk_cfg_retrain_timeout;
+
+  // Address fields
+  localparam WORD_LSB = 2;
+  localparam CLASS_LSB = WORD_LSB;
+  localparam ARRAY_LSB = CLASS_LSB + PAL_CLASS_W;
+  localparam ARRAY_W = PAL_APB_ADDR_W - ARRAY_LSB;
+  localparam COUNTER_SEL_W = PAL_CLASS_W + 1;
+
+  // TAGS fields
+  localparam TAGS_OWN_LSB = 0;
+  localparam TAGS_PEER_LSB = 16;
+
+  // Counter increment, up to the lost cells of one cycle
+  localparam INC_W = LOST_W + 1;
+
+  // Value limits
+  localparam [PAL_APB_DATA_W-1:0] WINDOW_MAX = PAL_WINDOW_MAX;
+  localparam [PAL_APB_DATA_W-1:0] CELL_MAX = PAL_TX_CELLS;
+  localparam [PAL_APB_DATA_W-1:0] ALLOC_MAX = PAL_RX_CELLS;
+  localparam [PAL_COUNT_W-1:0] BE_MAX_MIN = 1;
+  localparam [PAL_WINDOW_W-1:0] WINDOW_MIN = 1;
+  localparam [PAL_QUANTUM_W-1:0] QUANTUM_MIN = 1;
+
+  // Array bases
+  localparam [ARRAY_W-1:0] ARRAY_MIN = PAL_REG_MIN[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_ALPHA = PAL_REG_ALPHA[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_CAP = PAL_REG_CREDIT_CAP[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_QUANTUM = PAL_REG_QUANTUM[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_RX_ALLOC = PAL_REG_RX_ALLOC[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_CREDIT_LIMIT = PAL_REG_CREDIT_LIMIT[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_COUNTERS = PAL_REG_COUNTERS[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  localparam [ARRAY_W-1:0] ARRAY_COUNTERS_HI = ARRAY_COUNTERS + 1'b1;
+
+  integer i;
 
   // Per-class registers
-  reg     [         11:0] min_reg          [ 0:PAL_CLASSES-1];
-  reg     [          2:0] alpha_reg        [ 0:PAL_CLASSES-1];
-  reg     [         11:0] cap_reg          [ 0:PAL_CLASSES-1];
-  reg     [          7:0] quantum_reg      [ 0:PAL_CLASSES-1];
-  reg     [         10:0] rx_alloc_reg     [ 0:PAL_CLASSES-1];
-  reg     [         10:0] credit_limit_reg [ 0:PAL_CLASSES-1];
-  reg     [         10:0] rx_alloc_copy    [ 0:PAL_CLASSES-1];
-  reg     [         10:0] credit_limit_copy[ 0:PAL_CLASSES-1];
-  reg     [         10:0] rx_alloc_sum;
+  reg [PAL_COUNT_W-1:0] min_reg[0:PAL_CLASSES-1];
+  reg [PAL_ALPHA_W-1:0] alpha_reg[0:PAL_CLASSES-1];
+  reg [PAL_COUNT_W-1:0] cap_reg[0:PAL_CLASSES-1];
+  reg [PAL_QUANTUM_W-1:0] quantum_reg[0:PAL_CLASSES-1];
+  reg [PAL_ALLOC_W-1:0] rx_alloc_reg[0:PAL_CLASSES-1];
+  reg [PAL_ALLOC_W-1:0] credit_limit_reg[0:PAL_CLASSES-1];
+  reg [PAL_ALLOC_W-1:0] rx_alloc_copy[0:PAL_CLASSES-1];
+  reg [PAL_ALLOC_W-1:0] credit_limit_copy[0:PAL_CLASSES-1];
+  reg [PAL_ALLOC_W-1:0] rx_alloc_sum;
 
   // Counters and interrupt
-  reg     [         31:0] counter          [0:PAL_COUNTERS-1];
-  reg     [PAL_IRQ_W-1:0] irq_status;
-  reg     [PAL_IRQ_W-1:0] irq_enable;
+  reg [PAL_APB_DATA_W-1:0] counter[0:PAL_COUNTERS-1];
+  reg [PAL_IRQ_W-1:0] irq_status;
+  reg [PAL_IRQ_W-1:0] irq_enable;
 
   // APB decode
-  wire                    setup_phase;
-  wire                    access_phase;
-  wire    [          6:0] array_sel;
-  wire    [          2:0] class_sel;
-  wire                    word_aligned;
-  wire                    global_hit;
-  wire                    array_hit;
-  wire                    counter_hit;
-  wire    [          3:0] counter_sel;
-  reg     [         31:0] read_value;
-  wire                    rx_alloc_refused;
-  wire    [         11:0] rx_alloc_new_sum;
-  reg                     error_s1;
+  wire setup_phase;
+  wire access_phase;
+  wire [ARRAY_W-1:0] array_sel;
+  wire [PAL_CLASS_W-1:0] class_sel;
+  wire word_aligned;
+  wire global_hit;
+  wire array_hit;
+  wire counter_hit;
+  wire [COUNTER_SEL_W-1:0] counter_sel;
+  reg [PAL_APB_DATA_W-1:0] read_value;
+  wire rx_alloc_refused;
+  wire [PAL_ALLOC_W:0] rx_alloc_new_sum;
+  reg error_s1;
 
   assign setup_phase = psel & ~penable;
   assign access_phase = psel & penable & pready;
-  assign array_sel = paddr[11:5];
-  assign class_sel = paddr[4:2];
-  assign word_aligned = paddr[1:0] == 2'b00;
-  assign counter_sel = paddr[5:2];
+  assign array_sel = paddr[PAL_APB_ADDR_W-1:ARRAY_LSB];
+  assign class_sel = paddr[CLASS_LSB+:PAL_CLASS_W];
+  assign word_aligned = paddr[WORD_LSB-1:0] == {WORD_LSB{1'b0}};
+  assign counter_sel = paddr[WORD_LSB+:COUNTER_SEL_W];
 
   assign global_hit = (paddr <= PAL_REG_TAGS) && word_aligned;
   assign array_hit = word_aligned && ((array_sel == ARRAY_MIN) || (array_sel == ARRAY_ALPHA) ||
@@ -134,51 +211,52 @@ module pal_lnk_regs (
       (counter_sel < PAL_COUNTERS);
 
   // Refuse an allocation that would take the sum past the receive store
-  assign rx_alloc_new_sum = {1'b0, rx_alloc_sum} - {1'b0, rx_alloc_reg[class_sel]} + {1'b0, pwdata[10:0]};
+  assign rx_alloc_new_sum = {1'b0, rx_alloc_sum} - {1'b0, rx_alloc_reg[class_sel]} +
+      {1'b0, pwdata[PAL_ALLOC_W-1:0]};
   assign rx_alloc_refused = pwrite && array_hit && (array_sel == ARRAY_RX_ALLOC) &&
-      ((pwdata > ALLOC_MAX) || (rx_alloc_new_sum > ALLOC_MAX[11:0]));
+      ((pwdata > ALLOC_MAX) || (rx_alloc_new_sum > ALLOC_MAX[PAL_ALLOC_W:0]));
 
-  // Read multiplexer
+  // Select the read value
   always @(*) begin
-    read_value = 32'd0;
+    read_value = {PAL_APB_DATA_W{1'b0}};
     if (counter_hit) begin
       for (i = 0; i < PAL_COUNTERS; i = i + 1) begin
-        if (counter_sel == i[3:0]) read_value = counter[i];
+        if (counter_sel == i[COUNTER_SEL_W-1:0]) read_value = counter[i];
       end
     end else if (array_hit) begin
       case (array_sel)
-        ARRAY_MIN: read_value[11:0] = min_reg[class_sel];
-        ARRAY_ALPHA: read_value[2:0] = alpha_reg[class_sel];
-        ARRAY_CAP: read_value[11:0] = cap_reg[class_sel];
-        ARRAY_QUANTUM: read_value[7:0] = quantum_reg[class_sel];
-        ARRAY_RX_ALLOC: read_value[10:0] = rx_alloc_reg[class_sel];
-        default: read_value[10:0] = credit_limit_reg[class_sel];
+        ARRAY_MIN: read_value[PAL_COUNT_W-1:0] = min_reg[class_sel];
+        ARRAY_ALPHA: read_value[PAL_ALPHA_W-1:0] = alpha_reg[class_sel];
+        ARRAY_CAP: read_value[PAL_COUNT_W-1:0] = cap_reg[class_sel];
+        ARRAY_QUANTUM: read_value[PAL_QUANTUM_W-1:0] = quantum_reg[class_sel];
+        ARRAY_RX_ALLOC: read_value[PAL_ALLOC_W-1:0] = rx_alloc_reg[class_sel];
+        default: read_value[PAL_ALLOC_W-1:0] = credit_limit_reg[class_sel];
       endcase
     end else if (global_hit) begin
       case (paddr)
         PAL_REG_STATUS: begin
-          read_value[PAL_STATUS_STATE_LSB+:3] = lk_state;
+          read_value[PAL_STATUS_STATE_LSB+:PAL_LK_W] = lk_state;
           read_value[PAL_STATUS_LINK_UP_BIT] = phy_link_up;
           read_value[PAL_STATUS_RETRAIN_REQ_BIT] = phy_retrain_req;
           read_value[PAL_STATUS_FLUSH_BIT] = rp_flush_busy;
-          read_value[PAL_STATUS_REWINDS_LSB+:8] = lk_rewinds;
-          read_value[PAL_STATUS_RETRAINS_LSB+:8] = lk_retrains;
+          read_value[PAL_STATUS_REWINDS_LSB+:PAL_THRESH_W] = lk_rewinds;
+          read_value[PAL_STATUS_RETRAINS_LSB+:PAL_THRESH_W] = lk_retrains;
         end
         PAL_REG_IRQ_STATUS: read_value[PAL_IRQ_W-1:0] = irq_status;
         PAL_REG_IRQ_ENABLE: read_value[PAL_IRQ_W-1:0] = irq_enable;
-        PAL_REG_BE_MAX: read_value[11:0] = lk_cfg_be_max;
-        PAL_REG_WINDOW: read_value[6:0] = lk_cfg_window;
-        PAL_REG_REPLAY_TIMER: read_value[15:0] = lk_cfg_replay_timer;
-        PAL_REG_COAL_BOUND: read_value[15:0] = lk_cfg_coal_bound;
-        PAL_REG_REFRESH: read_value[15:0] = lk_cfg_refresh;
-        PAL_REG_REPLAY_THRESH: read_value[7:0] = lk_cfg_replay_thresh;
-        PAL_REG_RETRAIN_LIMIT: read_value[7:0] = lk_cfg_retrain_limit;
-        PAL_REG_RETRAIN_TIMEOUT: read_value[19:0] = lk_cfg_retrain_timeout;
+        PAL_REG_BE_MAX: read_value[PAL_COUNT_W-1:0] = lk_cfg_be_max;
+        PAL_REG_WINDOW: read_value[PAL_WINDOW_W-1:0] = lk_cfg_window;
+        PAL_REG_REPLAY_TIMER: read_value[PAL_TIMER_W-1:0] = lk_cfg_replay_timer;
+        PAL_REG_COAL_BOUND: read_value[PAL_TIMER_W-1:0] = lk_cfg_coal_bound;
+        PAL_REG_REFRESH: read_value[PAL_TIMER_W-1:0] = lk_cfg_refresh;
+        PAL_REG_REPLAY_THRESH: read_value[PAL_THRESH_W-1:0] = lk_cfg_replay_thresh;
+        PAL_REG_RETRAIN_LIMIT: read_value[PAL_THRESH_W-1:0] = lk_cfg_retrain_limit;
+        PAL_REG_RETRAIN_TIMEOUT: read_value[PAL_RETRAIN_TIMER_W-1:0] = lk_cfg_retrain_timeout;
         PAL_REG_TAGS: begin
-          read_value[9:0]   = lk_own_tag;
-          read_value[25:16] = lk_peer_tag;
+          read_value[TAGS_OWN_LSB+:PAL_TAG_W]  = lk_own_tag;
+          read_value[TAGS_PEER_LSB+:PAL_TAG_W] = lk_peer_tag;
         end
-        default: read_value = 32'd0;
+        default: read_value = {PAL_APB_DATA_W{1'b0}};
       endcase
     end
   end
@@ -188,7 +266,7 @@ module pal_lnk_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready   <= 1'b0;
-      prdata   <= 32'd0;
+      prdata   <= {PAL_APB_DATA_W{1'b0}};
       error_s1 <= 1'b0;
     end else begin
       pready <= 1'b1;
@@ -201,36 +279,36 @@ module pal_lnk_regs (
 
   assign pslverr = access_phase & error_s1;
 
-  // Write strobes
+  // Decode write strobes
   wire write_ok = access_phase & pwrite & ~error_s1;
   wire write_global = write_ok & global_hit;
   wire write_array = write_ok & array_hit;
   wire write_counter = write_ok & counter_hit;
 
   // Clamp out-of-range values
-  reg [11:0] be_max_value;
-  reg [6:0] window_value;
-  reg [11:0] min_value;
-  reg [7:0] quantum_value;
-  reg [10:0] credit_limit_value;
+  reg [PAL_COUNT_W-1:0] be_max_value;
+  reg [PAL_WINDOW_W-1:0] window_value;
+  reg [PAL_COUNT_W-1:0] min_value;
+  reg [PAL_QUANTUM_W-1:0] quantum_value;
+  reg [PAL_ALLOC_W-1:0] credit_limit_value;
 
   always @(*) begin
-    if (pwdata == 32'd0) be_max_value = 12'd1;
-    else if (pwdata > CELL_MAX) be_max_value = CELL_MAX[11:0];
-    else be_max_value = pwdata[11:0];
+    if (pwdata == {PAL_APB_DATA_W{1'b0}}) be_max_value = BE_MAX_MIN;
+    else if (pwdata > CELL_MAX) be_max_value = CELL_MAX[PAL_COUNT_W-1:0];
+    else be_max_value = pwdata[PAL_COUNT_W-1:0];
 
-    if (pwdata == 32'd0) window_value = 7'd1;
-    else if (pwdata > WINDOW_MAX) window_value = WINDOW_MAX[6:0];
-    else window_value = pwdata[6:0];
+    if (pwdata == {PAL_APB_DATA_W{1'b0}}) window_value = WINDOW_MIN;
+    else if (pwdata > WINDOW_MAX) window_value = WINDOW_MAX[PAL_WINDOW_W-1:0];
+    else window_value = pwdata[PAL_WINDOW_W-1:0];
 
-    if (pwdata > CELL_MAX) min_value = CELL_MAX[11:0];
-    else min_value = pwdata[11:0];
+    if (pwdata > CELL_MAX) min_value = CELL_MAX[PAL_COUNT_W-1:0];
+    else min_value = pwdata[PAL_COUNT_W-1:0];
 
-    if (pwdata[7:0] == 8'd0) quantum_value = 8'd1;
-    else quantum_value = pwdata[7:0];
+    if (pwdata[PAL_QUANTUM_W-1:0] == {PAL_QUANTUM_W{1'b0}}) quantum_value = QUANTUM_MIN;
+    else quantum_value = pwdata[PAL_QUANTUM_W-1:0];
 
-    if (pwdata > ALLOC_MAX) credit_limit_value = ALLOC_MAX[10:0];
-    else credit_limit_value = pwdata[10:0];
+    if (pwdata > ALLOC_MAX) credit_limit_value = ALLOC_MAX[PAL_ALLOC_W-1:0];
+    else credit_limit_value = pwdata[PAL_ALLOC_W-1:0];
   end
 
   // Global registers
@@ -255,12 +333,12 @@ module pal_lnk_regs (
           PAL_REG_IRQ_ENABLE: irq_enable <= pwdata[PAL_IRQ_W-1:0];
           PAL_REG_BE_MAX: lk_cfg_be_max <= be_max_value;
           PAL_REG_WINDOW: lk_cfg_window <= window_value;
-          PAL_REG_REPLAY_TIMER: lk_cfg_replay_timer <= pwdata[15:0];
-          PAL_REG_COAL_BOUND: lk_cfg_coal_bound <= pwdata[15:0];
-          PAL_REG_REFRESH: lk_cfg_refresh <= pwdata[15:0];
-          PAL_REG_REPLAY_THRESH: lk_cfg_replay_thresh <= pwdata[7:0];
-          PAL_REG_RETRAIN_LIMIT: lk_cfg_retrain_limit <= pwdata[7:0];
-          PAL_REG_RETRAIN_TIMEOUT: lk_cfg_retrain_timeout <= pwdata[19:0];
+          PAL_REG_REPLAY_TIMER: lk_cfg_replay_timer <= pwdata[PAL_TIMER_W-1:0];
+          PAL_REG_COAL_BOUND: lk_cfg_coal_bound <= pwdata[PAL_TIMER_W-1:0];
+          PAL_REG_REFRESH: lk_cfg_refresh <= pwdata[PAL_TIMER_W-1:0];
+          PAL_REG_REPLAY_THRESH: lk_cfg_replay_thresh <= pwdata[PAL_THRESH_W-1:0];
+          PAL_REG_RETRAIN_LIMIT: lk_cfg_retrain_limit <= pwdata[PAL_THRESH_W-1:0];
+          PAL_REG_RETRAIN_TIMEOUT: lk_cfg_retrain_timeout <= pwdata[PAL_RETRAIN_TIMER_W-1:0];
           default: ;
         endcase
       end
@@ -278,16 +356,16 @@ module pal_lnk_regs (
         rx_alloc_reg[i]     <= PAL_RST_RX_ALLOC;
         credit_limit_reg[i] <= PAL_RST_CREDIT_LIMIT;
       end
-      rx_alloc_sum <= ALLOC_MAX[10:0];
+      rx_alloc_sum <= ALLOC_MAX[PAL_ALLOC_W-1:0];
     end else if (write_array) begin
       case (array_sel)
         ARRAY_MIN:     min_reg[class_sel] <= min_value;
-        ARRAY_ALPHA:   alpha_reg[class_sel] <= pwdata[2:0];
-        ARRAY_CAP:     cap_reg[class_sel] <= pwdata[11:0];
+        ARRAY_ALPHA:   alpha_reg[class_sel] <= pwdata[PAL_ALPHA_W-1:0];
+        ARRAY_CAP:     cap_reg[class_sel] <= pwdata[PAL_COUNT_W-1:0];
         ARRAY_QUANTUM: quantum_reg[class_sel] <= quantum_value;
         ARRAY_RX_ALLOC: begin
-          rx_alloc_reg[class_sel] <= pwdata[10:0];
-          rx_alloc_sum            <= rx_alloc_new_sum[10:0];
+          rx_alloc_reg[class_sel] <= pwdata[PAL_ALLOC_W-1:0];
+          rx_alloc_sum            <= rx_alloc_new_sum[PAL_ALLOC_W-1:0];
         end
         default:       credit_limit_reg[class_sel] <= credit_limit_value;
       endcase
@@ -313,50 +391,51 @@ module pal_lnk_regs (
   genvar c;
   generate
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin : g_class
-      assign lk_cfg_min[c*12+:12]          = min_reg[c];
-      assign lk_cfg_alpha[c*3+:3]          = alpha_reg[c];
-      assign lk_cfg_cap[c*12+:12]          = cap_reg[c];
-      assign lk_cfg_quantum[c*8+:8]        = quantum_reg[c];
-      assign lk_cfg_rx_alloc[c*11+:11]     = rx_alloc_copy[c];
-      assign lk_cfg_credit_limit[c*11+:11] = credit_limit_copy[c];
+      assign lk_cfg_min[c*PAL_COUNT_W+:PAL_COUNT_W]          = min_reg[c];
+      assign lk_cfg_alpha[c*PAL_ALPHA_W+:PAL_ALPHA_W]        = alpha_reg[c];
+      assign lk_cfg_cap[c*PAL_COUNT_W+:PAL_COUNT_W]          = cap_reg[c];
+      assign lk_cfg_quantum[c*PAL_QUANTUM_W+:PAL_QUANTUM_W]  = quantum_reg[c];
+      assign lk_cfg_rx_alloc[c*PAL_ALLOC_W+:PAL_ALLOC_W]     = rx_alloc_copy[c];
+      assign lk_cfg_credit_limit[c*PAL_ALLOC_W+:PAL_ALLOC_W] = credit_limit_copy[c];
     end
   endgenerate
 
-  // Counter increments
-  reg [3:0] increment[0:PAL_COUNTERS-1];
+  // Form counter increments
+  reg [INC_W-1:0] increment[0:PAL_COUNTERS-1];
 
   always @(*) begin
-    for (i = 0; i < PAL_COUNTERS; i = i + 1) increment[i] = 4'd0;
-    increment[PAL_CNT_CRC_ERR]      = {3'd0, rc_crc_err};
-    increment[PAL_CNT_SEQ_ERR]      = {3'd0, rc_seq_err};
-    increment[PAL_CNT_HDR_ERR]      = {3'd0, rc_hdr_err};
-    increment[PAL_CNT_DUP]          = {3'd0, rc_dup};
-    increment[PAL_CNT_NAK_SENT]     = {3'd0, pk_nak_sent};
-    increment[PAL_CNT_NAK_RCVD]     = {3'd0, rc_nak_rcvd};
-    increment[PAL_CNT_REWIND]       = {3'd0, rp_rewind};
-    increment[PAL_CNT_TIMER_REPLAY] = {3'd0, rp_timer_replay};
-    increment[PAL_CNT_RETRAIN]      = {3'd0, lk_evt_retrain};
-    increment[PAL_CNT_FLIT_SENT]    = {3'd0, pk_flit_sent};
-    increment[PAL_CNT_FLIT_RCVD]    = {3'd0, rc_flit_rcvd};
-    increment[PAL_CNT_BE_DROP]      = {3'd0, adm_be_drop};
-    increment[PAL_CNT_OVERSIZE]     = {3'd0, adm_oversize};
-    increment[PAL_CNT_CREDIT_ERR]   = {3'd0, adm_credit_err};
-    increment[PAL_CNT_LOST_CELLS]   = {1'b0, rp_lost_cnt} + {3'd0, pk_lost};
+    for (i = 0; i < PAL_COUNTERS; i = i + 1) increment[i] = {INC_W{1'b0}};
+    increment[PAL_CNT_CRC_ERR]      = {{(INC_W - 1) {1'b0}}, rc_crc_err};
+    increment[PAL_CNT_SEQ_ERR]      = {{(INC_W - 1) {1'b0}}, rc_seq_err};
+    increment[PAL_CNT_HDR_ERR]      = {{(INC_W - 1) {1'b0}}, rc_hdr_err};
+    increment[PAL_CNT_DUP]          = {{(INC_W - 1) {1'b0}}, rc_dup};
+    increment[PAL_CNT_NAK_SENT]     = {{(INC_W - 1) {1'b0}}, pk_nak_sent};
+    increment[PAL_CNT_NAK_RCVD]     = {{(INC_W - 1) {1'b0}}, rc_nak_rcvd};
+    increment[PAL_CNT_REWIND]       = {{(INC_W - 1) {1'b0}}, rp_rewind};
+    increment[PAL_CNT_TIMER_REPLAY] = {{(INC_W - 1) {1'b0}}, rp_timer_replay};
+    increment[PAL_CNT_RETRAIN]      = {{(INC_W - 1) {1'b0}}, lk_evt_retrain};
+    increment[PAL_CNT_FLIT_SENT]    = {{(INC_W - 1) {1'b0}}, pk_flit_sent};
+    increment[PAL_CNT_FLIT_RCVD]    = {{(INC_W - 1) {1'b0}}, rc_flit_rcvd};
+    increment[PAL_CNT_BE_DROP]      = {{(INC_W - 1) {1'b0}}, adm_be_drop};
+    increment[PAL_CNT_OVERSIZE]     = {{(INC_W - 1) {1'b0}}, adm_oversize};
+    increment[PAL_CNT_CREDIT_ERR]   = {{(INC_W - 1) {1'b0}}, adm_credit_err};
+    increment[PAL_CNT_LOST_CELLS]   = {1'b0, rp_lost_cnt} + {{(INC_W - 1) {1'b0}}, pk_lost};
   end
 
-  // Count events; a write clears but keeps an increment of the same cycle
+  // Count events. A write clears but keeps an increment of the same cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < PAL_COUNTERS; i = i + 1) counter[i] <= 32'd0;
+      for (i = 0; i < PAL_COUNTERS; i = i + 1) counter[i] <= {PAL_APB_DATA_W{1'b0}};
     end else begin
       for (i = 0; i < PAL_COUNTERS; i = i + 1) begin
-        if (write_counter && (counter_sel == i[3:0])) counter[i] <= {28'd0, increment[i]};
-        else counter[i] <= counter[i] + {28'd0, increment[i]};
+        if (write_counter && (counter_sel == i[COUNTER_SEL_W-1:0]))
+          counter[i] <= {{(PAL_APB_DATA_W - INC_W) {1'b0}}, increment[i]};
+        else counter[i] <= counter[i] + {{(PAL_APB_DATA_W - INC_W) {1'b0}}, increment[i]};
       end
     end
   end
 
-  // Interrupt status; a hardware set wins over a clear in the same cycle
+  // Set interrupt status. A hardware set wins over a clear in the same cycle.
   wire [PAL_IRQ_W-1:0] irq_set;
   wire [PAL_IRQ_W-1:0] irq_clear;
 
@@ -364,7 +443,7 @@ module pal_lnk_regs (
   assign irq_set[PAL_IRQ_LINK_DOWN_BIT] = lk_evt_retrain;
   assign irq_set[PAL_IRQ_PEER_INIT_BIT] = lk_evt_peer_init;
   assign irq_set[PAL_IRQ_CREDIT_ERR_BIT] = adm_credit_err;
-  assign irq_set[PAL_IRQ_LOST_BIT] = pk_lost || (rp_lost_cnt != 3'd0);
+  assign irq_set[PAL_IRQ_LOST_BIT] = pk_lost || (rp_lost_cnt != {LOST_W{1'b0}});
   assign irq_clear = (write_global && (paddr == PAL_REG_IRQ_STATUS)) ?
       pwdata[PAL_IRQ_W-1:0] : {PAL_IRQ_W{1'b0}};
 

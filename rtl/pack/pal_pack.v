@@ -65,6 +65,11 @@ module pal_pack (
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam START_W = 2;
+  localparam COUNT_W = 3;
+  localparam KIND_W = 2;
+  localparam INDEX_W = 2;
+
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
   localparam WORDS = PAL_BEAT_BYTES / 4;
 
@@ -86,15 +91,15 @@ module pal_pack (
   input wire rp_rpl_valid;
   input wire [PAL_SEQ_W-1:0] rp_rpl_seq;
   input wire [PAL_CLASS_W-1:0] rp_rpl_class;
-  input wire [1:0] rp_rpl_start;
+  input wire [START_W-1:0] rp_rpl_start;
   input wire [PAL_SLOT_W-1:0] rp_rpl_slots;
-  input wire [3:0] rp_rpl_eop;
+  input wire [PAL_EOP_W-1:0] rp_rpl_eop;
   input wire [CELLS_W-1:0] rp_rpl_cells;
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_tx_en;
   input wire lk_flush;
   input wire lk_ctrl_req;
-  input wire [2:0] lk_ctrl_subtype;
+  input wire [PAL_CLASS_W-1:0] lk_ctrl_subtype;
   input wire [PAL_TAG_W-1:0] lk_ctrl_tag;
   input wire [PAL_TAG_W-1:0] lk_ctrl_echo;
   input wire lk_ctrl_active;
@@ -105,7 +110,7 @@ module pal_pack (
   output wire [PAL_DATA_W-1:0] phy_tx_data;
   output wire pk_deq_valid;
   output wire [PAL_CLASS_W-1:0] pk_deq_class;
-  output wire [2:0] pk_deq_count;
+  output wire [COUNT_W-1:0] pk_deq_count;
   output wire pk_rd_valid;
   output wire [PAL_TX_CELL_W-1:0] pk_rd_cell;
   output wire pk_free_valid;
@@ -113,14 +118,14 @@ module pal_pack (
   output wire [PAL_CLASS_W-1:0] pk_free_class;
   output wire pk_commit_valid;
   output wire [PAL_CLASS_W-1:0] pk_commit_class;
-  output wire [1:0] pk_commit_start;
+  output wire [START_W-1:0] pk_commit_start;
   output wire [PAL_SLOT_W-1:0] pk_commit_slots;
-  output wire [3:0] pk_commit_eop;
+  output wire [PAL_EOP_W-1:0] pk_commit_eop;
   output wire [CELLS_W-1:0] pk_commit_cells;
   output wire pk_rpl_take;
   output wire pk_sent_valid;
   output wire [PAL_CLASS_W-1:0] pk_sent_class;
-  output wire [2:0] pk_sent_cells;
+  output wire [COUNT_W-1:0] pk_sent_cells;
   output wire pk_fields_take;
   output wire pk_ctrl_done;
   output reg pk_tx_idle;
@@ -130,14 +135,14 @@ module pal_pack (
 
   // Job from the commit stage
   wire job_go;
-  wire [1:0] job_kind;
+  wire [KIND_W-1:0] job_kind;
   wire [PAL_SEQ_W-1:0] job_seq;
-  wire [2:0] job_type;
+  wire [PAL_CLASS_W-1:0] job_type;
   wire [PAL_SLOT_W-1:0] job_slots;
-  wire [3:0] job_eop;
-  wire [1:0] job_start;
+  wire [PAL_EOP_W-1:0] job_eop;
+  wire [START_W-1:0] job_start;
   wire [CELLS_W-1:0] job_cells;
-  wire [2:0] job_count;
+  wire [COUNT_W-1:0] job_count;
   wire job_carry_in;
   wire job_carry_out;
   wire [PAL_TAG_W-1:0] job_echo;
@@ -149,7 +154,7 @@ module pal_pack (
   wire flush_apply;
   reg flush_pend;
 
-  assign flush_hold = lk_flush || flush_pend;
+  assign flush_hold  = lk_flush || flush_pend;
   assign flush_apply = flush_hold && !wire_busy;
 
   always @(posedge clk or negedge rst_n) begin
@@ -164,16 +169,16 @@ module pal_pack (
   wire tag_valid;
   wire tag_read;
   wire tag_beat;
-  wire [1:0] tag_index;
-  wire [1:0] tag_start;
+  wire [INDEX_W-1:0] tag_index;
+  wire [START_W-1:0] tag_start;
   wire tag_use_carry;
   wire tag_capture;
   wire [WORDS-1:0] tag_words;
-  wire [1:0] tag_kind;
+  wire [KIND_W-1:0] tag_kind;
   wire [PAL_SEQ_W-1:0] tag_seq;
-  wire [2:0] tag_type;
+  wire [PAL_CLASS_W-1:0] tag_type;
   wire [PAL_SLOT_W-1:0] tag_slots;
-  wire [3:0] tag_eop;
+  wire [PAL_EOP_W-1:0] tag_eop;
   wire [PAL_TAG_W-1:0] tag_echo;
   wire tag_active;
 

@@ -40,10 +40,14 @@ module pal_pack_beat (
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
-  localparam [1:0] KIND_NEW = 2'd0;
-  localparam [1:0] KIND_REPLAY = 2'd1;
-  localparam [1:0] KIND_NORMAL = 2'd2;
-  localparam [1:0] KIND_INIT = 2'd3;
+  localparam START_W = 2;
+  localparam KIND_W = 2;
+  localparam INDEX_W = 2;
+
+  localparam [KIND_W-1:0] KIND_NEW = 2'd0;
+  localparam [KIND_W-1:0] KIND_REPLAY = 2'd1;
+  localparam [KIND_W-1:0] KIND_NORMAL = 2'd2;
+  localparam [KIND_W-1:0] KIND_INIT = 2'd3;
   localparam WORDS = PAL_BEAT_BYTES / 4;
   localparam CARRY_W = PAL_CELL_BITS - PAL_SLOT_BITS;
   localparam CRED_LSB = 8 * (PAL_CRED_BYTE - 3 * PAL_BEAT_BYTES);
@@ -63,16 +67,16 @@ module pal_pack_beat (
   input wire tag_valid;
   input wire tag_read;
   input wire tag_beat;
-  input wire [1:0] tag_index;
-  input wire [1:0] tag_start;
+  input wire [INDEX_W-1:0] tag_index;
+  input wire [START_W-1:0] tag_start;
   input wire tag_use_carry;
   input wire tag_capture;
   input wire [WORDS-1:0] tag_words;
-  input wire [1:0] tag_kind;
+  input wire [KIND_W-1:0] tag_kind;
   input wire [PAL_SEQ_W-1:0] tag_seq;
-  input wire [2:0] tag_type;
+  input wire [PAL_CLASS_W-1:0] tag_type;
   input wire [PAL_SLOT_W-1:0] tag_slots;
-  input wire [3:0] tag_eop;
+  input wire [PAL_EOP_W-1:0] tag_eop;
   input wire [PAL_TAG_W-1:0] tag_echo;
   input wire tag_active;
   output wire beat_busy;
@@ -123,13 +127,13 @@ module pal_pack_beat (
 
   // Aligned beat stage
   reg s1_valid;
-  reg [1:0] s1_index;
+  reg [INDEX_W-1:0] s1_index;
   reg [PAL_DATA_W-1:0] s1_data;
-  reg [1:0] s1_kind;
+  reg [KIND_W-1:0] s1_kind;
   reg [PAL_SEQ_W-1:0] s1_seq;
-  reg [2:0] s1_type;
+  reg [PAL_CLASS_W-1:0] s1_type;
   reg [PAL_SLOT_W-1:0] s1_slots;
-  reg [3:0] s1_eop;
+  reg [PAL_EOP_W-1:0] s1_eop;
   reg [PAL_TAG_W-1:0] s1_echo;
   reg s1_active;
 

@@ -39,11 +39,17 @@ module pal_pack_fetch (
 );
 
   `include "pal_params.vh"
+  `include "pal_flit.vh"
+
+  localparam START_W = 2;
+  localparam COUNT_W = 3;
+  localparam KIND_W = 2;
+  localparam INDEX_W = 2;
 
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
   localparam WORDS = PAL_BEAT_BYTES / 4;
-  localparam TAG_W = 1 + 1 + 2 + 2 + 1 + 1 + WORDS + 2 + PAL_SEQ_W + 3 + PAL_SLOT_W + 4 +
-      PAL_TAG_W + 1;
+  localparam TAG_W = 1 + 1 + INDEX_W + START_W + 1 + 1 + WORDS + KIND_W + PAL_SEQ_W +
+      PAL_CLASS_W + PAL_SLOT_W + PAL_EOP_W + PAL_TAG_W + 1;
   localparam DEPTH = PAL_TX_RD_LAT;
   localparam STEPS = 8;
 
@@ -51,14 +57,14 @@ module pal_pack_fetch (
   input wire rst_n;
   input wire lk_flush;
   input wire job_go;
-  input wire [1:0] job_kind;
+  input wire [KIND_W-1:0] job_kind;
   input wire [PAL_SEQ_W-1:0] job_seq;
-  input wire [2:0] job_type;
+  input wire [PAL_CLASS_W-1:0] job_type;
   input wire [PAL_SLOT_W-1:0] job_slots;
-  input wire [3:0] job_eop;
-  input wire [1:0] job_start;
+  input wire [PAL_EOP_W-1:0] job_eop;
+  input wire [START_W-1:0] job_start;
   input wire [CELLS_W-1:0] job_cells;
-  input wire [2:0] job_count;
+  input wire [COUNT_W-1:0] job_count;
   input wire job_carry_in;
   input wire job_carry_out;
   input wire [PAL_TAG_W-1:0] job_echo;
@@ -70,30 +76,30 @@ module pal_pack_fetch (
   output wire tag_valid;
   output wire tag_read;
   output wire tag_beat;
-  output wire [1:0] tag_index;
-  output wire [1:0] tag_start;
+  output wire [INDEX_W-1:0] tag_index;
+  output wire [START_W-1:0] tag_start;
   output wire tag_use_carry;
   output wire tag_capture;
   output wire [WORDS-1:0] tag_words;
-  output wire [1:0] tag_kind;
+  output wire [KIND_W-1:0] tag_kind;
   output wire [PAL_SEQ_W-1:0] tag_seq;
-  output wire [2:0] tag_type;
+  output wire [PAL_CLASS_W-1:0] tag_type;
   output wire [PAL_SLOT_W-1:0] tag_slots;
-  output wire [3:0] tag_eop;
+  output wire [PAL_EOP_W-1:0] tag_eop;
   output wire [PAL_TAG_W-1:0] tag_echo;
   output wire tag_active;
 
   // Job in progress
   reg job_valid;
   reg [2:0] job_step_q;
-  reg [1:0] job_kind_q;
+  reg [KIND_W-1:0] job_kind_q;
   reg [PAL_SEQ_W-1:0] job_seq_q;
-  reg [2:0] job_type_q;
+  reg [PAL_CLASS_W-1:0] job_type_q;
   reg [PAL_SLOT_W-1:0] job_slots_q;
-  reg [3:0] job_eop_q;
-  reg [1:0] job_start_q;
+  reg [PAL_EOP_W-1:0] job_eop_q;
+  reg [START_W-1:0] job_start_q;
   reg [CELLS_W-1:0] job_cells_q;
-  reg [2:0] job_count_q;
+  reg [COUNT_W-1:0] job_count_q;
   reg job_carry_in_q;
   reg job_carry_out_q;
   reg [PAL_TAG_W-1:0] job_echo_q;
@@ -101,14 +107,14 @@ module pal_pack_fetch (
 
   // Select the job that issues this cycle
   wire issue = job_valid || job_go;
-  wire [1:0] kind = job_valid ? job_kind_q : job_kind;
+  wire [KIND_W-1:0] kind = job_valid ? job_kind_q : job_kind;
   wire [PAL_SEQ_W-1:0] seq = job_valid ? job_seq_q : job_seq;
-  wire [2:0] flit_type = job_valid ? job_type_q : job_type;
+  wire [PAL_CLASS_W-1:0] flit_type = job_valid ? job_type_q : job_type;
   wire [PAL_SLOT_W-1:0] slots = job_valid ? job_slots_q : job_slots;
-  wire [3:0] eop = job_valid ? job_eop_q : job_eop;
-  wire [1:0] start = job_valid ? job_start_q : job_start;
+  wire [PAL_EOP_W-1:0] eop = job_valid ? job_eop_q : job_eop;
+  wire [START_W-1:0] start = job_valid ? job_start_q : job_start;
   wire [CELLS_W-1:0] cells = job_valid ? job_cells_q : job_cells;
-  wire [2:0] count = job_valid ? job_count_q : job_count;
+  wire [COUNT_W-1:0] count = job_valid ? job_count_q : job_count;
   wire carry_in = job_valid ? job_carry_in_q : job_carry_in;
   wire carry_out = job_valid ? job_carry_out_q : job_carry_out;
   wire [PAL_TAG_W-1:0] echo = job_valid ? job_echo_q : job_echo;

@@ -66,10 +66,14 @@ module pal_pack_sched (
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
-  localparam [1:0] KIND_NEW = 2'd0;
-  localparam [1:0] KIND_REPLAY = 2'd1;
-  localparam [1:0] KIND_NORMAL = 2'd2;
-  localparam [1:0] KIND_INIT = 2'd3;
+  localparam START_W = 2;
+  localparam COUNT_W = 3;
+  localparam KIND_W = 2;
+
+  localparam [KIND_W-1:0] KIND_NEW = 2'd0;
+  localparam [KIND_W-1:0] KIND_REPLAY = 2'd1;
+  localparam [KIND_W-1:0] KIND_NORMAL = 2'd2;
+  localparam [KIND_W-1:0] KIND_INIT = 2'd3;
   localparam DEFICIT_W = 12;
   localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = -12'sd16;
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
@@ -88,15 +92,15 @@ module pal_pack_sched (
   input wire rp_rpl_valid;
   input wire [PAL_SEQ_W-1:0] rp_rpl_seq;
   input wire [PAL_CLASS_W-1:0] rp_rpl_class;
-  input wire [1:0] rp_rpl_start;
+  input wire [START_W-1:0] rp_rpl_start;
   input wire [PAL_SLOT_W-1:0] rp_rpl_slots;
-  input wire [3:0] rp_rpl_eop;
+  input wire [PAL_EOP_W-1:0] rp_rpl_eop;
   input wire [CELLS_W-1:0] rp_rpl_cells;
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_tx_en;
   input wire lk_flush;
   input wire lk_ctrl_req;
-  input wire [2:0] lk_ctrl_subtype;
+  input wire [PAL_CLASS_W-1:0] lk_ctrl_subtype;
   input wire [PAL_TAG_W-1:0] lk_ctrl_tag;
   input wire [PAL_TAG_W-1:0] lk_ctrl_echo;
   input wire lk_ctrl_active;
@@ -106,31 +110,31 @@ module pal_pack_sched (
   input wire pipe_busy;
   output reg pk_deq_valid;
   output reg [PAL_CLASS_W-1:0] pk_deq_class;
-  output reg [2:0] pk_deq_count;
+  output reg [COUNT_W-1:0] pk_deq_count;
   output reg pk_free_valid;
   output reg [PAL_TX_CELL_W-1:0] pk_free_cell;
   output reg [PAL_CLASS_W-1:0] pk_free_class;
   output reg pk_commit_valid;
   output reg [PAL_CLASS_W-1:0] pk_commit_class;
-  output reg [1:0] pk_commit_start;
+  output reg [START_W-1:0] pk_commit_start;
   output reg [PAL_SLOT_W-1:0] pk_commit_slots;
-  output reg [3:0] pk_commit_eop;
+  output reg [PAL_EOP_W-1:0] pk_commit_eop;
   output reg [CELLS_W-1:0] pk_commit_cells;
   output reg pk_rpl_take;
   output reg pk_sent_valid;
   output reg [PAL_CLASS_W-1:0] pk_sent_class;
-  output reg [2:0] pk_sent_cells;
+  output reg [COUNT_W-1:0] pk_sent_cells;
   output reg pk_ctrl_done;
   output reg pk_lost;
   output wire job_go;
-  output reg [1:0] job_kind;
+  output reg [KIND_W-1:0] job_kind;
   output reg [PAL_SEQ_W-1:0] job_seq;
-  output reg [2:0] job_type;
+  output reg [PAL_CLASS_W-1:0] job_type;
   output reg [PAL_SLOT_W-1:0] job_slots;
-  output reg [3:0] job_eop;
-  output reg [1:0] job_start;
+  output reg [PAL_EOP_W-1:0] job_eop;
+  output reg [START_W-1:0] job_start;
   output reg [CELLS_W-1:0] job_cells;
-  output reg [2:0] job_count;
+  output reg [COUNT_W-1:0] job_count;
   output reg job_carry_in;
   output reg job_carry_out;
   output reg [PAL_TAG_W-1:0] job_echo;

@@ -1,27 +1,47 @@
 // Receive buffer
 
 module pal_rxbuf (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          rc_acc_valid,
-    input  wire [   2:0] rc_acc_class,
-    input  wire [   3:0] rc_acc_slots,
-    input  wire [   3:0] rc_acc_eop,
-    input  wire [1919:0] rc_acc_payload,
-    input  wire          lk_flush,
-    output wire          m_axis_tvalid,
-    input  wire          m_axis_tready,
-    output wire [ 511:0] m_axis_tdata,
-    output wire [   2:0] m_axis_tid,
-    output wire          m_axis_tlast,
-    output wire          m_axis_tuser,
-    input  wire [   7:0] m_xoff,
-    output wire          rb_release_valid,
-    output wire [   2:0] rb_release_class,
-    output wire [  87:0] rb_used
+    clk,
+    rst_n,
+    rc_acc_valid,
+    rc_acc_class,
+    rc_acc_slots,
+    rc_acc_eop,
+    rc_acc_payload,
+    lk_flush,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tid,
+    m_axis_tlast,
+    m_axis_tuser,
+    m_xoff,
+    rb_release_valid,
+    rb_release_class,
+    rb_used
 );
 
   `include "pal_params.vh"
+  `include "pal_flit.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire rc_acc_valid;
+  input wire [PAL_CLASS_W-1:0] rc_acc_class;
+  input wire [PAL_SLOT_W-1:0] rc_acc_slots;
+  input wire [PAL_EOP_W-1:0] rc_acc_eop;
+  input wire [PAL_PAYLOAD_BITS-1:0] rc_acc_payload;
+  input wire lk_flush;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [PAL_DATA_W-1:0] m_axis_tdata;
+  output wire [PAL_CLASS_W-1:0] m_axis_tid;
+  output wire m_axis_tlast;
+  output wire m_axis_tuser;
+  input wire [PAL_CLASSES-1:0] m_xoff;
+  output wire rb_release_valid;
+  output wire [PAL_CLASS_W-1:0] rb_release_class;
+  output wire [PAL_CLASSES*PAL_ALLOC_W-1:0] rb_used;
 
   localparam PART_SLOTS = PAL_SLOTS_PER_CELL - 1;
   localparam PART_BITS = PART_SLOTS * PAL_SLOT_BITS;
@@ -30,11 +50,13 @@ module pal_rxbuf (
   localparam HOLD_BITS = PAL_NEW_CELLS * PAL_CELL_BITS;
   localparam TOTAL_W = PAL_SLOT_W + 1;
   localparam CELLS_W = 3;
+  localparam PART_W = 2;
+  localparam [CELLS_W-1:0] ONE_CELL = 1;
   localparam CNT_W = PAL_HEAD_CNT_W;
   localparam CW = PAL_RX_CELL_W;
 
   // Partly received cell
-  reg     [                            1:0] part_count;
+  reg     [                     PART_W-1:0] part_count;
   reg     [                  PART_BITS-1:0] part_data;
 
   // Completed cells waiting for the store
@@ -49,7 +71,7 @@ module pal_rxbuf (
   reg     [                         CW-1:0] enq_cell_s1;
   reg                                       enq_eop_s1;
 
-  reg     [                           87:0] used;
+  reg     [    PAL_CLASSES*PAL_ALLOC_W-1:0] used;
 
   wire                                      acc;
   wire    [                    TOTAL_W-1:0] acc_total;
@@ -80,8 +102,8 @@ module pal_rxbuf (
   wire                                      read_taken;
   wire    [                PAL_CLASS_W-1:0] read_class;
 
-  // The egress reads only entry 0 of each head cache, the store's read data
-  // is timed by the egress's own tags, and the counts serve the checker.
+  // The egress reads only entry 0 of each head cache and times the store's
+  // read data by its own tags. The counts serve the checker.
   // verilator lint_off UNUSEDSIGNAL
   wire                                      store_rd_data_valid;
   wire    [                           CW:0] store_free_count;
@@ -92,8 +114,8 @@ module pal_rxbuf (
 
   // Continue the class's slot stream behind the held slots
   assign acc       = rc_acc_valid & ~lk_flush;
-  assign acc_total = {3'b000, part_count} + {1'b0, rc_acc_slots};
-  assign acc_cells = acc_total[TOTAL_W-1:2];
+  assign acc_total = {{(TOTAL_W - PART_W) {1'b0}}, part_count} + {1'b0, rc_acc_slots};
+  assign acc_cells = acc_total[TOTAL_W-1:PART_W];
 
   always @(*) begin
     acc_stream = {STREAM_BITS{1'b0}};
@@ -125,15 +147,15 @@ module pal_rxbuf (
   // Accept a flit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      part_count <= 2'd0;
+      part_count <= {PART_W{1'b0}};
       hold_left  <= {CELLS_W{1'b0}};
       hold_class <= {PAL_CLASS_W{1'b0}};
       hold_eop   <= {PAL_NEW_CELLS{1'b0}};
     end else if (lk_flush) begin
-      part_count <= 2'd0;
+      part_count <= {PART_W{1'b0}};
       hold_left  <= {CELLS_W{1'b0}};
     end else if (acc) begin
-      part_count <= acc_total[1:0];
+      part_count <= acc_total[PART_W-1:0];
       hold_left  <= acc_cells;
       hold_class <= rc_acc_class;
       hold_eop   <= rc_acc_eop;
@@ -178,13 +200,13 @@ module pal_rxbuf (
   // Count cells held per class
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used <= 88'd0;
+      used <= {(PAL_CLASSES * PAL_ALLOC_W) {1'b0}};
     end else if (lk_flush) begin
-      used <= 88'd0;
+      used <= {(PAL_CLASSES * PAL_ALLOC_W) {1'b0}};
     end else begin
       for (c = 0; c < PAL_CLASSES; c = c + 1) begin
         used[c*PAL_ALLOC_W+:PAL_ALLOC_W] <= used[c*PAL_ALLOC_W+:PAL_ALLOC_W]
-            + ((acc && rc_acc_class == c[PAL_CLASS_W-1:0]) ? {8'd0, acc_cells} : {PAL_ALLOC_W{1'b0}})
+            + ((acc && rc_acc_class == c[PAL_CLASS_W-1:0]) ? {{(PAL_ALLOC_W - CELLS_W) {1'b0}}, acc_cells} : {PAL_ALLOC_W{1'b0}})
             - ((read_taken && read_class == c[PAL_CLASS_W-1:0]) ? {{(PAL_ALLOC_W-1){1'b0}}, 1'b1} : {PAL_ALLOC_W{1'b0}});
       end
     end
@@ -239,7 +261,7 @@ module pal_rxbuf (
       .enq_eop   (enq_eop_s1),
       .deq_valid (queue_deq_valid),
       .deq_class (queue_deq_class),
-      .deq_count (3'd1),
+      .deq_count (ONE_CELL),
       .head_count(queue_head_count),
       .head_cell (queue_head_cell),
       .head_eop  (queue_head_eop),

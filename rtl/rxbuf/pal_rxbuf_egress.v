@@ -1,34 +1,60 @@
 // Receive egress scheduler
 
 module pal_rxbuf_egress (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         lk_flush,
-    input  wire [ 31:0] head_count,
-    input  wire [ 79:0] head_cell,
-    input  wire [  7:0] head_eop,
-    output wire         deq_valid,
-    output wire [  2:0] deq_class,
-    output wire         rd_valid,
-    output wire [  9:0] rd_cell,
-    input  wire         rd_ready,
-    input  wire [511:0] rd_data,
-    output wire         read_taken,
-    output wire [  2:0] read_class,
-    output wire         free_valid,
-    output wire [  9:0] free_cell,
-    output wire         rb_release_valid,
-    output wire [  2:0] rb_release_class,
-    output wire         m_axis_tvalid,
-    input  wire         m_axis_tready,
-    output wire [511:0] m_axis_tdata,
-    output wire [  2:0] m_axis_tid,
-    output wire         m_axis_tlast,
-    output wire         m_axis_tuser,
-    input  wire [  7:0] m_xoff
+    clk,
+    rst_n,
+    lk_flush,
+    head_count,
+    head_cell,
+    head_eop,
+    deq_valid,
+    deq_class,
+    rd_valid,
+    rd_cell,
+    rd_ready,
+    rd_data,
+    read_taken,
+    read_class,
+    free_valid,
+    free_cell,
+    rb_release_valid,
+    rb_release_class,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tid,
+    m_axis_tlast,
+    m_axis_tuser,
+    m_xoff
 );
 
   `include "pal_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire lk_flush;
+  input wire [PAL_CLASSES*PAL_HEAD_CNT_W-1:0] head_count;
+  input wire [PAL_CLASSES*PAL_RX_CELL_W-1:0] head_cell;
+  input wire [PAL_CLASSES-1:0] head_eop;
+  output wire deq_valid;
+  output wire [PAL_CLASS_W-1:0] deq_class;
+  output wire rd_valid;
+  output wire [PAL_RX_CELL_W-1:0] rd_cell;
+  input wire rd_ready;
+  input wire [PAL_CELL_BITS-1:0] rd_data;
+  output wire read_taken;
+  output wire [PAL_CLASS_W-1:0] read_class;
+  output wire free_valid;
+  output wire [PAL_RX_CELL_W-1:0] free_cell;
+  output wire rb_release_valid;
+  output wire [PAL_CLASS_W-1:0] rb_release_class;
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [PAL_DATA_W-1:0] m_axis_tdata;
+  output wire [PAL_CLASS_W-1:0] m_axis_tid;
+  output wire m_axis_tlast;
+  output wire m_axis_tuser;
+  input wire [PAL_CLASSES-1:0] m_xoff;
 
   localparam CW = PAL_RX_CELL_W;
   localparam CNT_W = PAL_HEAD_CNT_W;
@@ -320,13 +346,14 @@ module pal_rxbuf_egress (
     end else begin
       for (c = 0; c < PAL_CLASSES; c = c + 1) begin
         flight[c*FLIGHT_W+:FLIGHT_W] <= flight[c*FLIGHT_W+:FLIGHT_W]
-            + ((sched_valid && sched_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0)
-            - (pop_class[c] ? 2'd1 : 2'd0)
-            - ((req_drop && req_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0)
-            - ((back_drop && back_class == c[PAL_CLASS_W-1:0]) ? 2'd1 : 2'd0);
+            + {{(FLIGHT_W - 1) {1'b0}}, sched_valid && sched_class == c[PAL_CLASS_W-1:0]}
+            - {{(FLIGHT_W - 1) {1'b0}}, pop_class[c]}
+            - {{(FLIGHT_W - 1) {1'b0}}, req_drop && req_class == c[PAL_CLASS_W-1:0]}
+            - {{(FLIGHT_W - 1) {1'b0}}, back_drop && back_class == c[PAL_CLASS_W-1:0]};
       end
-      flight_total <= flight_total + {2'b00, sched_valid} - {2'b00, pop} - {2'b00, req_drop}
-          - {2'b00, back_drop};
+      flight_total <= flight_total + {{(TOTAL_W - 1) {1'b0}}, sched_valid}
+          - {{(TOTAL_W - 1) {1'b0}}, pop} - {{(TOTAL_W - 1) {1'b0}}, req_drop}
+          - {{(TOTAL_W - 1) {1'b0}}, back_drop};
     end
   end
 

@@ -48,6 +48,9 @@ module pal_rxchk #(
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam HEADER_W = 8 * (PAL_SLOT0_BYTE - PAL_HDR_BYTE);
+  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
+
   input wire clk;
   input wire rst_n;
 
@@ -75,11 +78,11 @@ module pal_rxchk #(
   output wire [SEQ_W-1:0] rc_ack_seq;
   output wire rc_ack_nak;
   output wire rc_cred_valid;
-  output wire [31:0] rc_cred_field;
+  output wire [CRED_FIELD_W-1:0] rc_cred_field;
   output wire rc_nak_req;
   output wire [SEQ_W-1:0] rc_ack_local;
   output wire rc_init_valid;
-  output wire [2:0] rc_init_subtype;
+  output wire [PAL_CLASS_W-1:0] rc_init_subtype;
   output wire [PAL_TAG_W-1:0] rc_init_tag;
   output wire [PAL_TAG_W-1:0] rc_init_echo;
   output wire rc_init_active;
@@ -94,8 +97,8 @@ module pal_rxchk #(
   // Flit handed from capture to checks
   wire rc_flit_done_s1;
   wire rc_flit_cut_s1;
-  wire [31:0] rc_flit_header;
-  wire [31:0] rc_flit_cred;
+  wire [HEADER_W-1:0] rc_flit_header;
+  wire [CRED_FIELD_W-1:0] rc_flit_cred;
   wire rc_flit_crc_ok;
 
   pal_rxchk_beat u_beat (

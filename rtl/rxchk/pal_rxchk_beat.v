@@ -18,6 +18,9 @@ module pal_rxchk_beat (
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam HEADER_W = 8 * (PAL_SLOT0_BYTE - PAL_HDR_BYTE);
+  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
+
   input wire clk;
   input wire rst_n;
 
@@ -28,8 +31,8 @@ module pal_rxchk_beat (
 
   output reg rc_flit_done_s1;
   output reg rc_flit_cut_s1;
-  output wire [31:0] rc_flit_header;
-  output wire [31:0] rc_flit_cred;
+  output wire [HEADER_W-1:0] rc_flit_header;
+  output wire [CRED_FIELD_W-1:0] rc_flit_cred;
   output wire rc_flit_crc_ok;
   output reg [PAL_PAYLOAD_BITS-1:0] rc_acc_payload;
 

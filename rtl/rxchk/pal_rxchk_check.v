@@ -48,13 +48,16 @@ module pal_rxchk_check #(
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam HEADER_W = 8 * (PAL_SLOT0_BYTE - PAL_HDR_BYTE);
+  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
+
   input wire clk;
   input wire rst_n;
 
   input wire rc_flit_done_s1;
   input wire rc_flit_cut_s1;
-  input wire [31:0] rc_flit_header;
-  input wire [31:0] rc_flit_cred;
+  input wire [HEADER_W-1:0] rc_flit_header;
+  input wire [CRED_FIELD_W-1:0] rc_flit_cred;
   input wire rc_flit_crc_ok;
 
   input wire [PAL_LK_W-1:0] lk_state;
@@ -75,11 +78,11 @@ module pal_rxchk_check #(
   output reg [SEQ_W-1:0] rc_ack_seq;
   output reg rc_ack_nak;
   output reg rc_cred_valid;
-  output reg [31:0] rc_cred_field;
+  output reg [CRED_FIELD_W-1:0] rc_cred_field;
   output reg rc_nak_req;
   output reg [SEQ_W-1:0] rc_ack_local;
   output reg rc_init_valid;
-  output reg [2:0] rc_init_subtype;
+  output reg [PAL_CLASS_W-1:0] rc_init_subtype;
   output reg [PAL_TAG_W-1:0] rc_init_tag;
   output reg [PAL_TAG_W-1:0] rc_init_echo;
   output reg rc_init_active;

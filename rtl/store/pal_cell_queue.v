@@ -22,6 +22,15 @@ module pal_cell_queue #(
 );
 
   localparam CLASS_W = (CLASSES > 4) ? 3 : (CLASSES > 2) ? 2 : 1;
+  localparam CACHE = 8;
+  localparam VISIBLE = 4;
+  localparam CNT_W = 4;
+  localparam DEQ_W = 3;
+  localparam ENTRY_W = CELL_W + 1;
+  localparam LEN_W = CELL_W + 1;
+  localparam [CNT_W-1:0] CACHE_FULL = CACHE;
+  localparam [CNT_W-1:0] CACHE_LOW = VISIBLE;
+  localparam [LEN_W-1:0] LEN_ONE = {{(LEN_W - 1) {1'b0}}, 1'b1};
 
   input wire clk;
   input wire rst_n;
@@ -32,19 +41,11 @@ module pal_cell_queue #(
   input wire enq_eop;
   input wire deq_valid;
   input wire [CLASS_W-1:0] deq_class;
-  input wire [2:0] deq_count;
-  output wire [CLASSES*4-1:0] head_count;
-  output wire [CLASSES*4*CELL_W-1:0] head_cell;
-  output wire [CLASSES*4-1:0] head_eop;
-  output wire [CLASSES*(CELL_W+1)-1:0] q_len;
-  localparam CACHE = 8;
-  localparam VISIBLE = 4;
-  localparam CNT_W = 4;
-  localparam ENTRY_W = CELL_W + 1;
-  localparam LEN_W = CELL_W + 1;
-  localparam [CNT_W-1:0] CACHE_FULL = 4'd8;
-  localparam [CNT_W-1:0] CACHE_LOW = 4'd4;
-  localparam [LEN_W-1:0] LEN_ONE = {{(LEN_W - 1) {1'b0}}, 1'b1};
+  input wire [DEQ_W-1:0] deq_count;
+  output wire [CLASSES*CNT_W-1:0] head_count;
+  output wire [CLASSES*VISIBLE*CELL_W-1:0] head_cell;
+  output wire [CLASSES*VISIBLE-1:0] head_eop;
+  output wire [CLASSES*LEN_W-1:0] q_len;
 
   // Head caches and list state
   reg  [  CNT_W-1:0] cache_count   [      0:CLASSES-1];
@@ -148,7 +149,7 @@ module pal_cell_queue #(
       wire               direct_here = enq_direct && (enq_class == cls);
       wire               list_here = enq_list && (enq_class == cls);
       wire               enq_here = enq_valid && (enq_class == cls);
-      wire [        2:0] deq_here = (deq_valid && (deq_class == cls)) ? deq_count : 3'd0;
+      wire [  DEQ_W-1:0] deq_here = (deq_valid && (deq_class == cls)) ? deq_count : {DEQ_W{1'b0}};
       wire [  CNT_W-1:0] kept = cache_count[g] - {1'b0, deq_here};
       wire               push = walk_here || direct_here;
       wire [ENTRY_W-1:0] push_entry = walk_here ? {walk_eop, walk_cell} : {enq_eop, enq_cell};
@@ -182,7 +183,7 @@ module pal_cell_queue #(
           list_len[g] <= list_len[g] + {{(LEN_W - 1) {1'b0}}, list_here} -
               {{(LEN_W - 1) {1'b0}}, walk_here};
           queue_len[g] <= queue_len[g] + {{(LEN_W - 1) {1'b0}}, enq_here} -
-              {{(LEN_W - 3) {1'b0}}, deq_here};
+              {{(LEN_W - DEQ_W) {1'b0}}, deq_here};
         end
       end
 

@@ -6,20 +6,21 @@ module pal_cell_store #(
     parameter BANKS      = 8,
     parameter BANK_W     = 3,
     parameter WRITE_WINS = 0,
-    parameter FREES      = 5
+    parameter FREES      = 5,
+    parameter CELL_BITS  = 512
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    clear,
     input  wire                    wr_valid,
-    input  wire [           511:0] wr_data,
+    input  wire [   CELL_BITS-1:0] wr_data,
     output wire                    wr_ready,
     output wire [      CELL_W-1:0] wr_cell,
     input  wire                    rd_valid,
     input  wire [      CELL_W-1:0] rd_cell,
     output wire                    rd_ready,
     output reg                     rd_data_valid,
-    output reg  [           511:0] rd_data,
+    output reg  [   CELL_BITS-1:0] rd_data,
     input  wire [       FREES-1:0] free_valid,
     input  wire [FREES*CELL_W-1:0] free_cell,
     output reg  [        CELL_W:0] free_count
@@ -27,7 +28,6 @@ module pal_cell_store #(
 
   localparam ROWS = CELLS / BANKS;
   localparam ROW_W = CELL_W - BANK_W;
-  localparam CELL_BITS = 512;
   localparam integer CELLS_INT = CELLS;
   localparam [CELL_W:0] ALL_FREE = CELLS_INT[CELL_W:0];
 
