@@ -191,9 +191,13 @@ grant of one cell passes the admission rule below. Qualifying classes are
 served round robin. Classes 6 and 7 get no credits.
 
 A lossless beat that arrives with no outstanding credit for its class is
-accepted while the store has a free cell, and it counts CREDIT_ERR and
-sets IRQ_STATUS.CREDIT_ERR. With no free cell it is held with
-``s_axis_tready`` low.
+accepted while a one-cell grant for it would keep the committed total at
+or below 2,048 (or, for a class below its MIN, the sum of usage at or
+below 2,048), and it counts CREDIT_ERR and sets IRQ_STATUS.CREDIT_ERR.
+The alpha test does not apply to it. Otherwise it is held with
+``s_axis_tready`` low. A free cell that backs another class's credits or
+reserved minimum is therefore never taken by a beat without credit, so a
+credited beat always finds its cell.
 
 Admission rule
 ~~~~~~~~~~~~~~
