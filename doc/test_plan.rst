@@ -22,8 +22,25 @@ every flit sent and received, the receiver model's verdict on it and
 every egress beat.
 
 The same testbench builds in Verilator 5.052 with ``--binary --timing
---assert`` (link zlib with ``-LDFLAGS -lz``). The whole set of tests takes
-about one minute in the simulator.
+--assert`` (link zlib with ``-LDFLAGS -lz``) and runs every test there.
+Verilator keeps one copy of the state of ``$past``, ``$rose``, ``$stable``
+and ``|=>`` for all instances of a generate loop, so the per-side
+assertions in ``tb.sv`` compare the sampled ports with registered copies
+of the previous cycle instead. The testbench state that the assertions
+read (expected cells, XOFF beat counts, die credits) is copied at the
+falling edge, so both simulators sample it the same way. The whole set of
+tests takes about two minutes of simulation on 8 cores.
+
+``random_init`` starts both bridges out of reset from whatever state the
+simulator gives them, runs them for 50 cycles with the bound checkers off
+and then resets them. As the suite runs it, that state is unknown in the
+simulator and zero in Verilator, so the test passes there without showing
+recovery from random values. A random start needs the simulator's random
+two-state option (see ``tools/``), or Verilator's ``--x-initial unique``
+with ``+verilator+rand+reset+2``. One run with the simulator's option
+(seed 1) read non-zero counters and an ACTIVE link state before the
+testbench raised ``phy_link_up``, so that run is not yet understood and is
+not part of the suite.
 
 Testbench
 ---------
@@ -205,12 +222,59 @@ Tests
        cells, so acks are lost and A replays flits that B has accepted.
      - At most 2 NAKs from B per loss, DUP above zero, goodput over the
        4,000 cycles after each loss at least 92%.
+   * - ``oversize``
+     - BE_MAX 4 at A and 1 at B, best-effort packets of up to 10 cells
+       both ways with light lossless traffic.
+     - Each long packet arrives as its first BE_MAX cells with TLAST on
+       the last of them. OVERSIZE equals the scoreboard's count, BE_DROP
+       is zero, receive counters equal the model's.
+   * - ``credit_err``
+     - Link down, CREDIT_CAP[0] of A set to 0, then class 0 sent at full
+       rate without credit until the ingress holds. Then link up, the cap
+       restored and traffic both ways.
+     - A stores 2,048 cells before it holds the beat. CREDIT_ERR equals
+       the uncredited beats taken, IRQ_STATUS.CREDIT_ERR is set, every
+       cell is delivered.
+   * - ``lost_cells``
+     - WINDOW 24 at A and 8 at B, A loaded with packets of up to 24 cells.
+       Every normal flit from B is dropped for 300 cycles, then A is
+       re-inited by software.
+     - LOST_CELLS of each bridge equals the cells of its unacked flits
+       and the rest of each packet whose start was sent. B sends abort
+       beats, IRQ_STATUS.LOST is set, every class restarts at a packet
+       boundary and whole queued packets are delivered.
+   * - ``failed``
+     - A with RETRAIN_LIMIT 2, REPLAY_TIMER 100, REPLAY_THRESH 1 and
+       WINDOW 8, every normal flit from B dropped. After a re-init,
+       RETRAIN_TIMEOUT 300 and a software retrain with 700 cycles of
+       training. IRQ_ENABLE.FAILED set.
+     - STATUS reads FAILED each time, RETRAIN reads 3 at the first,
+       ``irq`` is high, a write of one clears IRQ_STATUS.FAILED and
+       ``irq``, FAILED holds for 300 cycles, and a software re-init brings
+       both bridges back to ACTIVE with traffic. LOST_CELLS as in
+       ``lost_cells``.
+   * - ``regs``
+     - Every register on both bridges with the link down, then link up,
+       a link loss, a counter cleared six times under load, and two
+       resets of A with an access in the first cycle after each.
+     - Reset values, read-back, clamps, truncation, the RX_ALLOC refusal,
+       writes to read-only registers, PSLVERR and zero data on ten
+       unmapped or misaligned addresses, LINK_DOWN with ``irq`` and its
+       clear, FLIT_SENT after a clear within one of the flits seen, a
+       first-cycle read of reset WINDOW and a first-cycle write of
+       BE_MAX that holds.
+   * - ``random_init``
+     - Both bridges run 50 cycles from their start state without reset,
+       then are reset and brought up with traffic.
+     - Every register at its reset value, traffic and counters as in
+       ``smoke``.
 
 Cover points
 ------------
 
-The testbench samples one covergroup (``cg_events``) with a bin per cover
-point and prints the points reached at the end of each test. A test fails
+The testbench samples one covergroup (``cg_events``) with one named bin
+per cover point, named as in the table, and prints the points reached at
+the end of each test. A test fails
 when it does not reach the points listed for it.
 
 .. list-table::
@@ -258,18 +322,61 @@ when it does not reach the points listed for it.
      - A link loss without request, a duplicate dropped, a duplicate of
        another class than the partly received cell.
      - ``dup_class_mismatch``
-   * - ``CP_BE_DROP``, ``CP_REWIND_AT_WRAP``
-     - BE_DROP counts, a rewind whose replay crosses sequence 1023.
+   * - ``CP_OVERSIZE``
+     - A best-effort packet is cut at BE_MAX.
+     - ``oversize``
+   * - ``CP_CREDIT_ERR``, ``CP_CREDIT_ERR_HELD``
+     - An uncredited beat is taken, one is held for 100 cycles.
+     - ``credit_err``
+   * - ``CP_LOST_CELLS``, ``CP_LOST_OPEN_PACKET``
+     - LOST_CELLS counts, a flush cuts a packet whose start was sent.
+     - ``lost_cells``
+   * - ``CP_FAILED_COUNT``, ``CP_FAILED_TIMEOUT``, ``CP_FAILED_IRQ``,
+       ``CP_FAILED_REINIT``
+     - FAILED by retrain count and by time-out, its interrupt, the
+       re-init that leaves it.
+     - ``failed``
+   * - ``CP_REG_FIRST_WRITE``, ``CP_COUNTER_CLEAR_BUSY``
+     - A write in the first cycle after reset, a counter cleared while it
+       counts.
+     - ``regs``
+   * - ``CP_RANDOM_INIT``
+     - The bridges ran before their first reset.
+     - ``random_init``
+   * - ``CP_BE_DROP``, ``CP_REWIND_AT_WRAP``, ``CP_HDR_ALLOC``
+     - BE_DROP counts, a rewind whose replay crosses sequence 1023, the
+       model rejects a flit at the receive allocation check.
      - Reported only.
 
 Status
 ------
 
-With seed 1 all 20 tests pass in the simulator. Goodput was 93.7% of 64
-bytes per cycle, the worst unloaded latencies 9 cycles from ingress to the
-PHY and 10 cycles from the last PHY beat to egress, and goodput at 1 flit
-error in 100 was 80.5% of the error-free figure. The first replayed flit
-left exactly at the limit of 8 cycles after link-up.
+Every test was run with seed 1 in both simulators, and ``random`` also
+with seeds 2, 3 and 4 (``SEEDS_random`` in the Makefile). Goodput was
+93.7% of 64 bytes per cycle, the worst unloaded latencies 9 cycles from
+ingress to the PHY and 10 cycles from the last PHY beat to egress, and
+goodput at 1 flit error in 100 was 80.5% of the error-free figure. The
+first replayed flit left exactly at the limit of 8 cycles after link-up.
+
+Three tests fail on the RTL and are known issues:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Failure
+   * - ``lost_cells``, ``failed``
+     - After a re-init the bridge skips one data flit number when an
+       INIT_ACK answer takes the flit boundary, and the peer recovers it
+       with a NAK.
+   * - ``failed``
+     - RETRAIN reads 2, not 3, when the third retrain with RETRAIN_LIMIT
+       2 fails the link.
+   * - ``credit_err``
+     - Uncredited beats are held once about 1,600 cells are stored, with
+       free cells left. The specification also promises a free cell to
+       every credited beat, and the two rules conflict here.
 
 Limits of the testbench
 -----------------------
@@ -277,19 +384,31 @@ Limits of the testbench
 The model sees the link only at the ports, so some checks carry a margin
 or are not made:
 
-* The receive allocation check (step 6) is not modelled. The sender's
-  credit keeps it from firing, and no test corrupts a flit to reach it.
+* The receive allocation check (step 6) assumes that up to 4 cells of a
+  class may have been read from the receive store without leaving the
+  egress port. It rejects a flit only when it overflows the allocation
+  with that margin. Normal traffic never reaches the check, and no test
+  programs CREDIT_LIMIT above the peer's RX_ALLOC to reach it.
+* The model enters FAILED on a retrain entry past RETRAIN_LIMIT that it
+  sees as a rise of ``phy_retrain_req`` or a fall of ``phy_link_up``, or
+  when a retrain outlasts RETRAIN_TIMEOUT. When the bridge fails the link
+  without a visible entry, the model accepts FAILED only if it counted
+  exactly RETRAIN_LIMIT retrains without ack progress.
 * After a flush or reset the receiver model's comparison of egress cells
   is suspended for 300 cycles, because cells already in the egress
   pipeline may still leave. The scoreboard keeps checking them.
 * A released total may run up to 8 cells ahead of the cells delivered.
-* The model follows DOWN, INIT, ACTIVE and RETRAIN from the flits and
-  the PHY, but not FAILED. After a software re-init it learns the new
-  session tag from the next INIT flit instead of predicting it.
-* Counters are compared with the model only in ``smoke``, ``goodput``,
-  ``errors`` and ``credit_beyond_alloc``. OVERSIZE, CREDIT_ERR,
-  LOST_CELLS, the retrain timeout, FAILED and its exit by re-init, and the
-  interrupt output are not exercised.
-* Whole packets queued at a flush must survive it, but the scoreboard
-  allows any packet that had entered before a flush to be lost.
-* Line, branch and covergroup coverage were not collected.
+* After a software re-init the model learns the new session tag from the
+  next INIT flit instead of predicting it.
+* At a flush the scoreboard lets a packet be lost only when one of its
+  cells was put on the link before the flush, or when it is among the
+  next 16 cells of its class, which the packer may have taken without
+  sending. A bridge reset lets every packet that entered that bridge be
+  lost.
+* LOST_CELLS is predicted only where no flit can be in the packer at the
+  flush (``lost_cells``, and A in ``failed``), because flits taken but not
+  yet sent are not seen at the ports.
+* Counters are compared with the model in ``smoke``, ``goodput``,
+  ``errors``, ``credit_beyond_alloc``, ``oversize``, ``credit_err``,
+  ``lost_cells`` (HDR_ERR only) and ``random_init``.
+* Line and branch coverage is collected outside this testbench.

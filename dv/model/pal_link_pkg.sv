@@ -32,7 +32,8 @@ package pal_link_pkg;
     HC_ACK,
     HC_CREDIT,
     HC_CLASS,
-    HC_EOP
+    HC_EOP,
+    HC_ALLOC
   } hdr_check_e;
 
   // Link states as the model sees them from the ports
@@ -40,8 +41,13 @@ package pal_link_pkg;
     M_DOWN,
     M_INIT,
     M_ACTIVE,
-    M_RETRAIN
+    M_RETRAIN,
+    M_FAILED
   } link_state_e;
+
+  // Cells that may sit between the receive store and the egress port, read
+  // and freed but not yet taken by the die
+  localparam int EGRESS_SLACK = 4;
 
   function automatic bit [31:0] zlib_crc(input raw_t raw, input int first, input int len);
     raw_t shifted;
@@ -69,12 +75,12 @@ package pal_link_pkg;
     endfunction
 
     function void set_header(bit [31:0] word);
-      seq = word[PAL_HDR_SEQ_LSB+:PAL_SEQ_W];
-      ack = word[PAL_HDR_ACK_LSB+:PAL_SEQ_W];
-      nak = word[PAL_HDR_NAK_BIT];
-      cls = word[PAL_HDR_CLASS_LSB+:3];
+      seq   = word[PAL_HDR_SEQ_LSB+:PAL_SEQ_W];
+      ack   = word[PAL_HDR_ACK_LSB+:PAL_SEQ_W];
+      nak   = word[PAL_HDR_NAK_BIT];
+      cls   = word[PAL_HDR_CLASS_LSB+:3];
       slots = word[PAL_HDR_SLOTS_LSB+:4];
-      eop = word[PAL_HDR_EOP_LSB+:PAL_EOP_W];
+      eop   = word[PAL_HDR_EOP_LSB+:PAL_EOP_W];
     endfunction
 
     // Encode with both CRCs computed by zlib
@@ -82,7 +88,8 @@ package pal_link_pkg;
       raw_t raw;
       raw = '0;
       raw[8*PAL_HDR_BYTE+:32] = header();
-      for (int s = 0; s < PAL_SLOTS; s++) raw[8*(PAL_SLOT0_BYTE+PAL_SLOT_BYTES*s)+:PAL_SLOT_BITS] = slot[s];
+      for (int s = 0; s < PAL_SLOTS; s++)
+      raw[8*(PAL_SLOT0_BYTE+PAL_SLOT_BYTES*s)+:PAL_SLOT_BITS] = slot[s];
       raw[8*PAL_CRED_BYTE+:32] = {cred[1], cred[0]};
       crc0 = zlib_crc(raw, 0, PAL_CRC0_LEN);
       raw[8*PAL_CRC0_BYTE+:32] = crc0;
@@ -95,7 +102,8 @@ package pal_link_pkg;
 
     function void unpack(raw_t raw);
       set_header(raw[8*PAL_HDR_BYTE+:32]);
-      for (int s = 0; s < PAL_SLOTS; s++) slot[s] = raw[8*(PAL_SLOT0_BYTE+PAL_SLOT_BYTES*s)+:PAL_SLOT_BITS];
+      for (int s = 0; s < PAL_SLOTS; s++)
+      slot[s] = raw[8*(PAL_SLOT0_BYTE+PAL_SLOT_BYTES*s)+:PAL_SLOT_BITS];
       cred[0] = raw[8*PAL_CRED_BYTE+:16];
       cred[1] = raw[8*PAL_CRED_BYTE+16+:16];
       crc0 = raw[8*PAL_CRC0_BYTE+:32];
@@ -160,10 +168,20 @@ package pal_link_pkg;
 
     function string describe();
       if (slots == 0)
-        return $sformatf("ctrl%0d seq=%0d ack=%0d nak=%0d cred=%04h/%04h", cls, seq, ack, nak, cred[0],
-                         cred[1]);
-      return $sformatf("data c%0d seq=%0d ack=%0d nak=%0d slots=%0d eop=%b cred=%04h/%04h", cls, seq,
-                       ack, nak, slots, eop, cred[0], cred[1]);
+        return $sformatf(
+            "ctrl%0d seq=%0d ack=%0d nak=%0d cred=%04h/%04h", cls, seq, ack, nak, cred[0], cred[1]
+        );
+      return $sformatf(
+          "data c%0d seq=%0d ack=%0d nak=%0d slots=%0d eop=%b cred=%04h/%04h",
+          cls,
+          seq,
+          ack,
+          nak,
+          slots,
+          eop,
+          cred[0],
+          cred[1]
+      );
     endfunction
   endclass
 
@@ -201,7 +219,18 @@ package pal_link_pkg;
 
     // Registers mirrored by the testbench
     int credit_limit[PAL_CLASSES];
+    int rx_alloc[PAL_CLASSES];
+    int rx_slack[PAL_CLASSES];
     int window;
+    int retrain_limit;
+    int retrain_timeout;
+
+    // Retrain and FAILED tracking
+    int retrains_pending;
+    int retrain_cycles;
+    bit link_seen_down;
+    int failed_by_count;
+    int failed_by_timeout;
 
     // Transmit tracker
     bit [PAL_SEQ_W-1:0] tx_next;
@@ -214,6 +243,16 @@ package pal_link_pkg;
     int tx_part_cls;
     pal_flit desc[int];
     int desc_start[int];
+    int desc_end[int];
+    int stream_sent[PAL_CLASSES];
+    int stream_acked[PAL_CLASSES];
+    bit [PAL_SLOT_BITS-1:0] last_head[PAL_CLASSES];
+    bit last_head_valid[PAL_CLASSES];
+    int head_cls[$];
+    bit [PAL_SLOT_BITS-1:0] head_slot[$];
+    int flush_lost;
+    bit [PAL_SLOT_BITS-1:0] flush_head[PAL_CLASSES];
+    bit flush_head_valid[PAL_CLASSES];
     int entry0_next;
     int max_unacked;
     int rewinds;
@@ -249,7 +288,13 @@ package pal_link_pkg;
       this.name = name;
       errors = 0;
       window = PAL_WINDOW_MAX;
-      for (int c = 0; c < PAL_CLASSES; c++) credit_limit[c] = 128;
+      retrain_limit = 4;
+      retrain_timeout = 8192;
+      for (int c = 0; c < PAL_CLASSES; c++) begin
+        credit_limit[c] = 128;
+        rx_alloc[c] = 128;
+        rx_slack[c] = EGRESS_SLACK;
+      end
       reset();
     endfunction
 
@@ -266,6 +311,7 @@ package pal_link_pkg;
       peer_known = 0;
       tx_resync = 0;
       entry0_next = 0;
+      retrains_pending = 0;
       restart_link_state();
     endfunction
 
@@ -278,7 +324,11 @@ package pal_link_pkg;
       in_replay = 0;
       desc.delete();
       desc_start.delete();
+      desc_end.delete();
       for (int c = 0; c < PAL_CLASSES; c++) begin
+        stream_sent[c] = 0;
+        stream_acked[c] = 0;
+        last_head_valid[c] = 0;
         sent[c] = 0;
         rcvd[c] = 0;
         tx_pos[c] = 0;
@@ -296,34 +346,64 @@ package pal_link_pkg;
 
     // Entry to INIT from DOWN or by a flush
     function void enter_init(bit flush);
+      retrains_pending = 0;
       state = M_INIT;
       own_tag = own_tag + 1;
       peer_known = 0;
       if (flush) begin
+        flush_lost = lost_now();
+        for (int c = 0; c < PAL_CLASSES; c++) begin
+          flush_head[c] = last_head[c];
+          flush_head_valid[c] = last_head_valid[c];
+        end
         flushes++;
-        tx_resync = 1;
+        tx_resync   = 1;
         entry0_next = -1;
         restart_link_state();
       end
     endfunction
 
+    // Entry to RETRAIN, by a request or a fall of link-up
+    function void enter_retrain(bit link_up);
+      state = M_RETRAIN;
+      entry0_next = -1;
+      retrain_cycles = 0;
+      link_seen_down = !link_up;
+      if (unacked() > 0) retrains_pending++;
+      if (retrains_pending > retrain_limit) begin
+        state = M_FAILED;
+        failed_by_count++;
+      end
+    endfunction
+
+    // Cells of this side's transmit store that a flush now frees as lost,
+    // not counting the rest of a packet whose start was sent
+    function int lost_now();
+      int n = 0;
+      for (int c = 0; c < PAL_CLASSES; c++)
+      n += (stream_sent[c] + PAL_SLOTS_PER_CELL - 1) / PAL_SLOTS_PER_CELL - stream_acked[c] / PAL_SLOTS_PER_CELL;
+      return n;
+    endfunction
+
     // Per-cycle link events seen at the PHY port
-    function void tick(bit in_reset, bit link_up);
+    function void tick(bit in_reset, bit link_up, bit retrain_req);
       if (in_reset) return;
       case (state)
-        M_DOWN: if (link_up) enter_init(0);
-        M_INIT: if (!link_up) state = M_DOWN;
-        M_ACTIVE:
-        if (!link_up) begin
-          state = M_RETRAIN;
-          entry0_next = -1;
+        M_DOWN:   if (link_up) enter_init(0);
+        M_INIT:   if (!link_up) state = M_DOWN;
+        M_ACTIVE: if (!link_up || retrain_req) enter_retrain(link_up);
+        M_RETRAIN: begin
+          retrain_cycles++;
+          if (!link_up) link_seen_down = 1;
+          if (retrain_cycles > retrain_timeout) begin
+            state = M_FAILED;
+            failed_by_timeout++;
+          end else if (link_up && link_seen_down) begin
+            state = M_ACTIVE;
+            nak_pending = 0;
+          end
         end
-        M_RETRAIN:
-        if (link_up) begin
-          state = M_ACTIVE;
-          nak_pending = 0;
-        end
-        default: ;
+        default:  ;
       endcase
       if (nak_wanted > 0) begin
         nak_wait++;
@@ -363,6 +443,7 @@ package pal_link_pkg;
 
     // Check a flit that this side put on the wire
     function void on_tx(pal_flit f);
+      if (state == M_FAILED) fail($sformatf("flit sent in FAILED: %s", f.describe()));
       if (!f.crc0_ok) fail($sformatf("CRC0 differs from zlib on %s", f.describe()));
       if (!f.crc1_ok) fail($sformatf("CRC1 differs from zlib on %s", f.describe()));
       if (!f.type_ok()) begin
@@ -384,10 +465,11 @@ package pal_link_pkg;
           if (peer_known && f.ack != peer_tag && f.ack != prev_peer_tag)
             fail($sformatf("INIT_ACK echoes %0d, peer tag is %0d", f.ack, peer_tag));
           if (f.cred[0][15:1] != 0 || f.cred[1] != 0)
-            fail($sformatf("INIT_ACK with credit bits other than the active bit: %s", f.describe()));
+            fail($sformatf("INIT_ACK with credit bits other than the active bit: %s", f.describe()
+                 ));
         end
         if (tx_resync) begin
-          tx_resync = 0;
+          tx_resync   = 0;
           entry0_next = 0;
           restart_link_state();
         end
@@ -397,7 +479,8 @@ package pal_link_pkg;
       // Normal flits after a flush wait for the handshake
       if (tx_resync) return;
       if (answer_due) begin
-        fail($sformatf("%s sent before the INIT_ACK that answers the peer's INIT_ACK", f.describe()));
+        fail($sformatf("%s sent before the INIT_ACK that answers the peer's INIT_ACK", f.describe()
+             ));
         answer_due = 0;
       end
 
@@ -405,15 +488,28 @@ package pal_link_pkg;
       for (int k = 0; k < 2; k++)
       if (!f.cred_valid(k)) fail($sformatf("credit entry %0d not valid: %s", k, f.describe()));
       if (entry0_next >= 0 && f.cred_class(0) != entry0_next)
-        fail($sformatf("credit entry 0 carries class %0d, round robin expects %0d", f.cred_class(0),
-                       entry0_next));
+        fail($sformatf(
+             "credit entry 0 carries class %0d, round robin expects %0d",
+             f.cred_class(
+                 0
+             ),
+             entry0_next
+             ));
       entry0_next = (f.cred_class(0) + 1) % PAL_CLASSES;
       for (int k = 0; k < 2; k++) begin
         bit [PAL_TOTAL_W-1:0] ahead;
         ahead = f.cred_total(k) - delivered[f.cred_class(k)];
         if (ahead > 8 && ahead < 2048)
-          fail($sformatf("class %0d released total %0d runs %0d ahead of the cells delivered",
-                         f.cred_class(k), f.cred_total(k), ahead));
+          fail($sformatf(
+               "class %0d released total %0d runs %0d ahead of the cells delivered",
+               f.cred_class(
+                   k
+               ),
+               f.cred_total(
+                   k
+               ),
+               ahead
+               ));
       end
       if (f.nak) nak_flits_sent++;
       if (f.nak && nak_wanted > 0) nak_wanted--;
@@ -425,25 +521,44 @@ package pal_link_pkg;
         int new_cells;
         c = f.cls;
         if (tx_part_cls >= 0 && tx_part_cls != c)
-          fail($sformatf("new flit of class %0d while class %0d holds a partly sent cell", c,
-                         tx_part_cls));
+          fail($sformatf(
+               "new flit of class %0d while class %0d holds a partly sent cell", c, tx_part_cls));
         new_cells = 0;
         tx_start_offset = tx_pos[c];
         tx_completing = (tx_pos[c] + f.slots) / PAL_SLOTS_PER_CELL;
-        for (int q = tx_pos[c]; q < tx_pos[c] + f.slots; q++) if (q % PAL_SLOTS_PER_CELL == 0) new_cells++;
+        for (int q = tx_pos[c]; q < tx_pos[c] + f.slots; q++)
+        if (q % PAL_SLOTS_PER_CELL == 0) begin
+          new_cells++;
+          last_head[c] = f.slot[q-tx_pos[c]];
+          last_head_valid[c] = 1;
+          head_cls.push_back(c);
+          head_slot.push_back(f.slot[q-tx_pos[c]]);
+        end
+        stream_sent[c] += f.slots;
+        desc_end[f.seq] = stream_sent[c];
         tx_pos[c] = (tx_pos[c] + f.slots) % PAL_SLOTS_PER_CELL;
         tx_part_cls = (tx_pos[c] != 0) ? c : -1;
         sent[c] = sent[c] + new_cells;
         if (credit_used(c) > credit_limit[c])
-          fail($sformatf("far-end credit of class %0d overdrawn: %0d cells out, limit %0d", c,
-                         credit_used(c), credit_limit[c]));
+          fail($sformatf(
+               "far-end credit of class %0d overdrawn: %0d cells out, limit %0d",
+               c,
+               credit_used(
+                   c
+               ),
+               credit_limit[c]
+               ));
         desc[f.seq] = f.copy();
         desc_start[f.seq] = tx_start_offset;
         tx_next = tx_next + 1;
         if (unacked() > max_unacked) max_unacked = unacked();
         if (unacked() > window + PAL_HEADROOM)
-          fail($sformatf("%0d flits unacked, window limit %0d plus %0d in flight", unacked(), window,
-                         PAL_HEADROOM));
+          fail($sformatf(
+               "%0d flits unacked, window limit %0d plus %0d in flight",
+               unacked(),
+               window,
+               PAL_HEADROOM
+               ));
         in_replay = 0;
       end else begin
         pal_flit o;
@@ -464,7 +579,7 @@ package pal_link_pkg;
         in_replay = 1;
       end
       tx_last_data = f.seq;
-      tx_any_data = 1;
+      tx_any_data  = 1;
     endfunction
 
     // Sender side of an ack or NAK that passed the checks
@@ -472,7 +587,14 @@ package pal_link_pkg;
       bit [PAL_SEQ_W-1:0] step;
       step = ack + 1 - tx_oldest;
       if (step <= unacked()) begin
-        tx_oldest = ack + 1;
+        if (step != 0) retrains_pending = 0;
+        while (tx_oldest != seq_add(
+            ack, 1
+        )) begin
+          if (desc_end.exists(tx_oldest) && desc.exists(tx_oldest))
+            stream_acked[desc[tx_oldest].cls] = desc_end[tx_oldest];
+          tx_oldest = tx_oldest + 1;
+        end
       end
       if (nak) naks_rcvd++;
     endfunction
@@ -571,6 +693,8 @@ package pal_link_pkg;
       completing = ((part_valid ? part_n : 0) + f.slots) / PAL_SLOTS_PER_CELL;
       if (part_valid && part_cls != f.cls) why = HC_CLASS;
       else if ((f.eop >> completing) != 0) why = HC_EOP;
+      else if (acc_cell[f.cls].size() - rx_slack[f.cls] + completing > rx_alloc[f.cls])
+        why = HC_ALLOC;
       if (why != HC_NONE) begin
         hdr_err++;
         request_nak();
@@ -593,7 +717,8 @@ package pal_link_pkg;
           part_slot[part_n] = f.slot[s];
           part_n++;
           if (part_n == PAL_SLOTS_PER_CELL) begin
-            for (int k = 0; k < PAL_SLOTS_PER_CELL; k++) word[PAL_SLOT_BITS*k+:PAL_SLOT_BITS] = part_slot[k];
+            for (int k = 0; k < PAL_SLOTS_PER_CELL; k++)
+            word[PAL_SLOT_BITS*k+:PAL_SLOT_BITS] = part_slot[k];
             acc_cell[f.cls].push_back(word);
             acc_eop[f.cls].push_back(f.eop[done]);
             done++;

@@ -37,6 +37,8 @@ package pal_top_pkg;
     cell_t cells[$];
     bit closed;
     bit cut;
+    bit oversize;
+    bit sent;
     bit loss_ok;
     int delivered;
     longint first_cycle;
@@ -50,6 +52,7 @@ package pal_top_pkg;
     pal_packet ingress_open[PAL_CLASSES];
     pal_packet egress_open[PAL_CLASSES];
     pal_packet by_id[int];
+    pal_packet every_id[int];
 
     int ingress_cells[PAL_CLASSES];
     int delivered_cells[PAL_CLASSES];
@@ -58,12 +61,17 @@ package pal_top_pkg;
     int lost_lossless;
     int aborts;
     int abort_allowed[PAL_CLASSES];
+    int be_max;
+    int oversize_packets;
+    int undelivered_cells;
 
     function new(string name);
       this.name = name;
       errors = 0;
       lost_lossless = 0;
       aborts = 0;
+      be_max = 32;
+      oversize_packets = 0;
       for (int c = 0; c < PAL_CLASSES; c++) begin
         ingress_cells[c] = 0;
         delivered_cells[c] = 0;
@@ -91,13 +99,49 @@ package pal_top_pkg;
         p.first_cycle = cycle;
         q[c].push_back(p);
         by_id[p.id] = p;
+        every_id[p.id] = p;
         ingress_open[c] = p;
+      end
+      if (p.oversize) begin
+        if (last) ingress_open[c] = null;
+        return;
       end
       p.cells.push_back(word);
       ingress_cells[c]++;
+
+      // Cut a best-effort packet at BE_MAX cells and discard the rest
+      if (!last && c >= PAL_LOSSLESS && p.cells.size() == be_max) begin
+        p.oversize = 1;
+        p.closed   = 1;
+        oversize_packets++;
+        return;
+      end
       if (last) begin
         p.closed = 1;
         ingress_open[c] = null;
+      end
+    endfunction
+
+    // A cell whose first slot left the sender
+    function void note_sent(cell_t head);
+      if (head[63:56] == CELL_MAGIC && by_id.exists(cell_id(head))) by_id[cell_id(head)].sent = 1;
+    endfunction
+
+    // A flush: only packets with a cell already sent may be lost, and those
+    // within the next few cells of each class that the packer may have
+    // taken without putting them on the wire yet
+    function void mark_flush(int margin_cells);
+      for (int c = 0; c < PAL_CLASSES; c++) begin
+        int ahead;
+        ahead = 0;
+        for (int i = 0; i < q[c].size(); i++) begin
+          if (q[c][i].sent) q[c][i].loss_ok = 1;
+          else if (ahead < margin_cells) begin
+            q[c][i].loss_ok = 1;
+            ahead += (q[c][i].cells.size() > 0) ? q[c][i].cells.size() : 1;
+          end
+        end
+        if (ingress_open[c] != null && ingress_open[c].sent) ingress_open[c].loss_ok = 1;
       end
     endfunction
 
@@ -128,6 +172,7 @@ package pal_top_pkg;
         else begin
           lost_packets[c]++;
           if (c < PAL_LOSSLESS) lost_lossless++;
+          undelivered_cells += p.cells.size() - p.delivered;
           retire(p);
           egress_open[c] = null;
         end
@@ -144,36 +189,51 @@ package pal_top_pkg;
       // First beat of a packet: every packet ahead of it was lost
       if (p == null) begin
         if (!by_id.exists(cell_id(word)) || by_id[cell_id(word)].cls != c) begin
-          fail($sformatf("class %0d cell of packet %0d index %0d was never sent or left twice", c,
-                         cell_id(word), index));
+          fail($sformatf(
+               "class %0d cell of packet %0d index %0d was never sent or left twice",
+               c,
+               cell_id(
+                   word
+               ),
+               index
+               ));
           return;
         end
         p = by_id[cell_id(word)];
-        if (index != 0)
-          fail($sformatf("class %0d packet %0d starts at cell %0d", c, p.id, index));
+        if (index != 0) fail($sformatf("class %0d packet %0d starts at cell %0d", c, p.id, index));
         while (q[c].size() > 0 && q[c][0] != p) begin
           pal_packet gone;
           gone = q[c].pop_front();
           by_id.delete(gone.id);
           lost_packets[c]++;
+          undelivered_cells += gone.cells.size();
           if (c < PAL_LOSSLESS) begin
             lost_lossless++;
             if (!gone.loss_ok)
-              fail($sformatf("lossless class %0d packet %0d (%0d cells) lost", c, gone.id,
-                             gone.cells.size()));
+              fail($sformatf(
+                   "lossless class %0d packet %0d (%0d cells) lost", c, gone.id, gone.cells.size()
+                   ));
           end
         end
         p.delivered = 0;
         egress_open[c] = p;
       end else if (cell_id(word) != p.id || index != p.delivered) begin
-        fail($sformatf("class %0d packet %0d expects cell %0d, got packet %0d cell %0d", c, p.id,
-                       p.delivered, cell_id(word), index));
+        fail($sformatf(
+             "class %0d packet %0d expects cell %0d, got packet %0d cell %0d",
+             c,
+             p.id,
+             p.delivered,
+             cell_id(
+                 word
+             ),
+             index
+             ));
         return;
       end
 
       if (p.delivered >= p.cells.size()) begin
-        fail($sformatf("class %0d packet %0d cell %0d left before it entered", c, p.id,
-                       p.delivered));
+        fail($sformatf("class %0d packet %0d cell %0d left before it entered", c, p.id, p.delivered
+             ));
         return;
       end
       if (word != p.cells[p.delivered])
@@ -181,8 +241,14 @@ package pal_top_pkg;
       p.delivered++;
       delivered_cells[c]++;
       if (last != (p.closed && p.delivered == p.cells.size()))
-        fail($sformatf("class %0d packet %0d cell %0d TLAST %0d, expected %0d", c, p.id,
-                       p.delivered - 1, last, !last));
+        fail($sformatf(
+             "class %0d packet %0d cell %0d TLAST %0d, expected %0d",
+             c,
+             p.id,
+             p.delivered - 1,
+             last,
+             !last
+             ));
       if (last) begin
         delivered_packets[c]++;
         retire(p);
@@ -192,7 +258,8 @@ package pal_top_pkg;
 
     // A flush or reset anywhere on the link: packets in flight may be lost
     function void mark_loss();
-      for (int c = 0; c < PAL_CLASSES; c++) for (int i = 0; i < q[c].size(); i++) q[c][i].loss_ok = 1;
+      for (int c = 0; c < PAL_CLASSES; c++)
+      for (int i = 0; i < q[c].size(); i++) q[c][i].loss_ok = 1;
     endfunction
 
     // The source stopped a packet because its bridge was reset
@@ -234,7 +301,8 @@ package pal_top_pkg;
     // Packets still owed at the egress
     function int owed_lossless();
       int n = 0;
-      for (int c = 0; c < PAL_LOSSLESS; c++) for (int i = 0; i < q[c].size(); i++) if (!q[c][i].loss_ok) n++;
+      for (int c = 0; c < PAL_LOSSLESS; c++)
+      for (int i = 0; i < q[c].size(); i++) if (!q[c][i].loss_ok) n++;
       return n;
     endfunction
 
@@ -254,8 +322,13 @@ package pal_top_pkg;
     function void final_check();
       for (int c = 0; c < PAL_CLASSES; c++) begin
         if (egress_open[c] != null)
-          fail($sformatf("class %0d packet %0d left open at the egress (%0d of %0d cells)", c,
-                         egress_open[c].id, egress_open[c].delivered, egress_open[c].cells.size()));
+          fail($sformatf(
+               "class %0d packet %0d left open at the egress (%0d of %0d cells)",
+               c,
+               egress_open[c].id,
+               egress_open[c].delivered,
+               egress_open[c].cells.size()
+               ));
         if (c < PAL_LOSSLESS)
           for (int i = 0; i < q[c].size(); i++)
           if (!q[c][i].loss_ok && q[c][i].closed)
@@ -272,8 +345,16 @@ package pal_top_pkg;
         packets += delivered_packets[c];
         lost += lost_packets[c];
       end
-      return $sformatf("%s: %0d cells in %0d packets delivered, %0d packets lost (%0d lossless), %0d aborts",
-                       name, cells, packets, lost, lost_lossless, aborts);
+      return $sformatf(
+          "%s: %0d cells in %0d packets delivered, %0d packets lost (%0d lossless, %0d cells undelivered), %0d aborts",
+          name,
+          cells,
+          packets,
+          lost,
+          lost_lossless,
+          undelivered_cells,
+          aborts
+      );
     endfunction
   endclass
 

@@ -73,6 +73,19 @@ module tb;
     CP_RESET_FIRST_CYCLE,
     CP_ONE_WAY_RETRAINS,
     CP_DUP_OTHER_CLASS,
+    CP_OVERSIZE,
+    CP_CREDIT_ERR,
+    CP_CREDIT_ERR_HELD,
+    CP_LOST_CELLS,
+    CP_LOST_OPEN_PACKET,
+    CP_FAILED_COUNT,
+    CP_FAILED_TIMEOUT,
+    CP_FAILED_IRQ,
+    CP_FAILED_REINIT,
+    CP_HDR_ALLOC,
+    CP_REG_FIRST_WRITE,
+    CP_COUNTER_CLEAR_BUSY,
+    CP_RANDOM_INIT,
     CP_COUNT
   } cover_e;
 
@@ -173,11 +186,56 @@ module tb;
   endfunction
 
   // Cover point hits
-  int cover_hits[CP_COUNT];
+  int cover_hits  [CP_COUNT];
   int cover_event;
 
   covergroup cg_events;
-    coverpoint cover_event {bins hit[] = {[0 : CP_COUNT - 1]};}
+    coverpoint cover_event {
+      bins CP_SEQ_WRAP = {CP_SEQ_WRAP};
+      bins CP_CRC_ERR = {CP_CRC_ERR};
+      bins CP_HDR_TYPE = {CP_HDR_TYPE};
+      bins CP_HDR_ACK = {CP_HDR_ACK};
+      bins CP_HDR_CREDIT = {CP_HDR_CREDIT};
+      bins CP_HDR_CLASS = {CP_HDR_CLASS};
+      bins CP_HDR_EOP = {CP_HDR_EOP};
+      bins CP_DUP = {CP_DUP};
+      bins CP_SEQ_AHEAD = {CP_SEQ_AHEAD};
+      bins CP_REWIND = {CP_REWIND};
+      bins CP_REWIND_AT_WRAP = {CP_REWIND_AT_WRAP};
+      bins CP_TIMER_REPLAY = {CP_TIMER_REPLAY};
+      bins CP_NAK_LOST = {CP_NAK_LOST};
+      bins CP_RETRAIN = {CP_RETRAIN};
+      bins CP_RETRAIN_IN_REPLAY = {CP_RETRAIN_IN_REPLAY};
+      bins CP_LINK_LOSS = {CP_LINK_LOSS};
+      bins CP_CREDIT_ONLY_LOST = {CP_CREDIT_ONLY_LOST};
+      bins CP_CREDIT_STARVED = {CP_CREDIT_STARVED};
+      bins CP_BE_FLOOD_AT_MIN = {CP_BE_FLOOD_AT_MIN};
+      bins CP_BE_DROP = {CP_BE_DROP};
+      bins CP_MIN_RAISED = {CP_MIN_RAISED};
+      bins CP_WINDOW_FULL = {CP_WINDOW_FULL};
+      bins CP_WINDOW_CLAMP = {CP_WINDOW_CLAMP};
+      bins CP_XOFF_MID_CELL = {CP_XOFF_MID_CELL};
+      bins CP_XOFF_BACKPRESSURE = {CP_XOFF_BACKPRESSURE};
+      bins CP_ABORT_BEAT = {CP_ABORT_BEAT};
+      bins CP_PEER_FLUSH = {CP_PEER_FLUSH};
+      bins CP_INIT_OVERLAP = {CP_INIT_OVERLAP};
+      bins CP_RESET_FIRST_CYCLE = {CP_RESET_FIRST_CYCLE};
+      bins CP_ONE_WAY_RETRAINS = {CP_ONE_WAY_RETRAINS};
+      bins CP_DUP_OTHER_CLASS = {CP_DUP_OTHER_CLASS};
+      bins CP_OVERSIZE = {CP_OVERSIZE};
+      bins CP_CREDIT_ERR = {CP_CREDIT_ERR};
+      bins CP_CREDIT_ERR_HELD = {CP_CREDIT_ERR_HELD};
+      bins CP_LOST_CELLS = {CP_LOST_CELLS};
+      bins CP_LOST_OPEN_PACKET = {CP_LOST_OPEN_PACKET};
+      bins CP_FAILED_COUNT = {CP_FAILED_COUNT};
+      bins CP_FAILED_TIMEOUT = {CP_FAILED_TIMEOUT};
+      bins CP_FAILED_IRQ = {CP_FAILED_IRQ};
+      bins CP_FAILED_REINIT = {CP_FAILED_REINIT};
+      bins CP_HDR_ALLOC = {CP_HDR_ALLOC};
+      bins CP_REG_FIRST_WRITE = {CP_REG_FIRST_WRITE};
+      bins CP_COUNTER_CLEAR_BUSY = {CP_COUNTER_CLEAR_BUSY};
+      bins CP_RANDOM_INIT = {CP_RANDOM_INIT};
+    }
   endgroup
   cg_events cg = new();
 
@@ -227,6 +285,21 @@ module tb;
   // Packets each class may still start (-1 without limit)
   int src_budget[SIDES][PAL_CLASSES];
 
+  // Lossless beats sent without credit, and the bridges' random start
+  bit src_ignore_credit[SIDES][PAL_CLASSES];
+  bit beat_uncredited[SIDES];
+  int uncredited_taken[SIDES][PAL_CLASSES];
+  int uncredited_wait[SIDES];
+  bit pre_reset;
+
+  // Flush bookkeeping: a second mark after the flush, and the cells each
+  // side must count in LOST_CELLS
+  localparam int FLUSH_MARGIN_CELLS = 16;
+  int flush_remark;
+  int lost_fixed[SIDES];
+  pal_packet lost_open_packet[SIDES][$];
+  int lost_open_index[SIDES][$];
+
   // Latency marks at bridge B
   longint rx_data_end_cycle;
   longint egress_rise_cycle;
@@ -255,14 +328,74 @@ module tb;
     for (int c = 0; c < PAL_CLASSES; c++) exp_valid[s][c] = sb[1-s].expect_next(c, exp_data[s][c]);
   endfunction
 
-  // A flush or reset: packets in flight may be lost and cells in the
+  // A flush: packets already on the link may be lost, and cells in the
   // receive pipelines need not match the receiver model
-  function automatic void link_loss_event();
+  function automatic void flush_event();
     for (int s = 0; s < SIDES; s++) begin
-      sb[s].mark_loss();
+      sb[s].mark_flush(FLUSH_MARGIN_CELLS);
       model_grace[s] = 300;
       update_expect(s);
     end
+    flush_remark = 12;
+  endfunction
+
+  // Cells a flush of side s frees as lost: those the model counted at the
+  // flush, and the rest of each packet whose start was sent
+  function automatic void note_flush_loss(int s);
+    lost_fixed[s] += model[s].flush_lost;
+    for (int c = 0; c < PAL_CLASSES; c++)
+    if (model[s].flush_head_valid[c]) begin
+      cell_t head;
+      head = '0;
+      head[PAL_SLOT_BITS-1:0] = model[s].flush_head[c];
+      if (trace)
+        $display(
+            "[%0d] %s flush: class %0d sent %0d slots, acked %0d, last cell started packet %0d cell %0d",
+            cycle,
+            side_name[s],
+            c,
+            model[s].stream_sent[c],
+            model[s].stream_acked[c],
+            cell_id(
+                head
+            ),
+            cell_index(
+                head
+            )
+        );
+      if (sb[s].every_id.exists(cell_id(head))) begin
+        lost_open_packet[s].push_back(sb[s].every_id[cell_id(head)]);
+        lost_open_index[s].push_back(cell_index(head));
+      end
+    end
+    if (trace)
+      $display(
+          "[%0d] %s flush frees %0d cells held by unacked flits",
+          cycle,
+          side_name[s],
+          model[s].flush_lost
+      );
+  endfunction
+
+  function automatic int lost_expected(int s);
+    int n;
+    n = lost_fixed[s];
+    for (int i = 0; i < lost_open_packet[s].size(); i++) begin
+      int rest;
+      rest = lost_open_packet[s][i].cells.size() - 1 - lost_open_index[s][i];
+      if (trace)
+        $display(
+            "%s flush: packet %0d class %0d has %0d cells, %0d after the last one started",
+            side_name[s],
+            lost_open_packet[s][i].id,
+            lost_open_packet[s][i].cls,
+            lost_open_packet[s][i].cells.size(),
+            rest
+        );
+      if (rest > 0) n += rest;
+      if (rest > 0) cover_hit(CP_LOST_OPEN_PACKET);
+    end
+    return n;
   endfunction
 
   // Start one beat at the ingress of a side
@@ -277,7 +410,8 @@ module tb;
     end
     word = make_cell(src_id[s][c], src_index[s][c], c, s);
     last = (src_index[s][c] == src_len[s][c] - 1);
-    if (c < PAL_LOSSLESS) die_credit[s][c]--;
+    beat_uncredited[s] = (c < PAL_LOSSLESS && die_credit[s][c] == 0);
+    if (c < PAL_LOSSLESS && die_credit[s][c] > 0) die_credit[s][c]--;
     s_tvalid[s] <= 1;
     s_tdata[s] <= word;
     s_tid[s] <= c[2:0];
@@ -293,7 +427,7 @@ module tb;
 
       // Reset sequencing: the cycle after release must see every port used
       candidates.delete();
-      in_reset = (reset_left[s] > 0);
+      in_reset  = (reset_left[s] > 0);
       releasing = (reset_left[s] == 1);
       if (reset_left[s] > 0) reset_left[s]--;
       if (in_reset && !releasing) rst_n[s] <= 0;
@@ -303,7 +437,7 @@ module tb;
         s_tvalid[s] <= 0;
         for (int c = 0; c < PAL_CLASSES; c++) begin
           die_credit[s][c] = 0;
-          die_held[s][c] = 0;
+          die_held[s][c]   = 0;
           if (src_index[s][c] >= 0) sb[s].source_cut(c);
           src_index[s][c] = -1;
         end
@@ -316,9 +450,13 @@ module tb;
         continue;
       end
 
+      // Nothing of the die runs before the first reset
+      if (pre_reset) continue;
+
       // Die credits
       if (rst_n[s] && die_cv[s]) begin
-        if (die_cc[s] >= PAL_LOSSLESS) tb_fail($sformatf("%s die credit for class %0d", side_name[s], die_cc[s]));
+        if (die_cc[s] >= PAL_LOSSLESS)
+          tb_fail($sformatf("%s die credit for class %0d", side_name[s], die_cc[s]));
         else die_credit[s][die_cc[s]]++;
       end
 
@@ -333,13 +471,23 @@ module tb;
           ingress_beats[s]++;
           src_index[s][c] = s_tlast[s] ? -1 : src_index[s][c] + 1;
           credited_wait[s] = 0;
+          uncredited_wait[s] = 0;
+          if (beat_uncredited[s]) begin
+            uncredited_taken[s][c]++;
+            cover_hit(CP_CREDIT_ERR);
+          end
           update_expect(1 - s);
         end else begin
           busy = 1;
-          if (s_tid[s] < PAL_LOSSLESS) begin
+          if (beat_uncredited[s]) begin
+            uncredited_wait[s]++;
+            if (uncredited_wait[s] == 100) cover_hit(CP_CREDIT_ERR_HELD);
+          end else if (s_tid[s] < PAL_LOSSLESS) begin
             credited_wait[s]++;
             if (credited_wait[s] == 2000)
-              tb_fail($sformatf("%s credited class %0d beat held off for 2000 cycles", side_name[s], s_tid[s]));
+              tb_fail($sformatf(
+                      "%s credited class %0d beat held off for 2000 cycles", side_name[s], s_tid[s]
+                      ));
           end
         end
       end
@@ -353,14 +501,15 @@ module tb;
           cover_hit(CP_RESET_FIRST_CYCLE);
         end else if (!releasing) begin
           for (int c = 0; c < PAL_CLASSES; c++) begin
-            if (c < PAL_LOSSLESS && die_credit[s][c] == 0) continue;
+            if (c < PAL_LOSSLESS && die_credit[s][c] == 0 && !src_ignore_credit[s][c]) continue;
             if (src_index[s][c] < 0) begin
               if (src_stop[s] || src_budget[s][c] == 0) continue;
               if ($urandom_range(99) >= src_rate[s][c]) continue;
             end else if (src_rate[s][c] > 0 && $urandom_range(99) >= src_rate[s][c]) continue;
             candidates.push_back(c);
           end
-          if (candidates.size() > 0) present_beat(s, candidates[$urandom_range(candidates.size() - 1)]);
+          if (candidates.size() > 0)
+            present_beat(s, candidates[$urandom_range(candidates.size()-1)]);
         end
       end
 
@@ -368,16 +517,34 @@ module tb;
       for (int c = 0; c < PAL_LOSSLESS; c++) die_held[s][c] = die_credit[s][c];
       for (int c = 0; c < PAL_LOSSLESS; c++)
       if (die_credit[s][c] > cap_cfg[s][c])
-        tb_fail($sformatf("%s die holds %0d class %0d credits, cap %0d", side_name[s], die_credit[s][c], c,
-                          cap_cfg[s][c]));
+        tb_fail($sformatf(
+                "%s die holds %0d class %0d credits, cap %0d",
+                side_name[s],
+                die_credit[s][c],
+                c,
+                cap_cfg[s][c]
+                ));
 
       // Egress
       if (rst_n[s] && m_tvalid[s] && m_tready[s]) begin
         int c;
         c = m_tid[s];
         if (trace)
-          $display("[%0d] %s egress class %0d packet %0d cell %0d last %0d abort %0d xoff %b", cycle, side_name[s], c,
-                   cell_id(m_tdata[s]), cell_index(m_tdata[s]), m_tlast[s], m_tuser[s], m_xoff[s]);
+          $display(
+              "[%0d] %s egress class %0d packet %0d cell %0d last %0d abort %0d xoff %b",
+              cycle,
+              side_name[s],
+              c,
+              cell_id(
+                  m_tdata[s]
+              ),
+              cell_index(
+                  m_tdata[s]
+              ),
+              m_tlast[s],
+              m_tuser[s],
+              m_xoff[s]
+          );
         sb[1-s].egress(c, m_tdata[s], m_tlast[s], m_tuser[s]);
         if (m_tuser[s]) cover_hit(CP_ABORT_BEAT);
         else begin
@@ -390,10 +557,14 @@ module tb;
             want = model[s].acc_cell[c].pop_front();
             want_eop = model[s].acc_eop[c].pop_front();
             if (want != m_tdata[s] || want_eop != m_tlast[s])
-              tb_fail($sformatf("%s egress class %0d cell differs from the cell the receiver model accepted",
-                                side_name[s], c));
+              tb_fail($sformatf(
+                      "%s egress class %0d cell differs from the cell the receiver model accepted",
+                      side_name[s],
+                      c
+                      ));
           end else if (model_grace[s] == 0)
-            tb_fail($sformatf("%s egress class %0d cell the receiver model never accepted", side_name[s], c));
+            tb_fail($sformatf(
+                    "%s egress class %0d cell the receiver model never accepted", side_name[s], c));
         end
         update_expect(s);
       end
@@ -406,8 +577,14 @@ module tb;
           if (xoff_seen[s][c] && m_tvalid[s] && m_tready[s] && m_tid[s] == c) begin
             xoff_follow[s][c]++;
             if (xoff_follow[s][c] == XOFF_BEATS_MAX + 1)
-              tb_fail($sformatf("%s egress: class %0d beat %0d after XOFF was sampled high (abort %0d, last %0d)",
-                                side_name[s], c, xoff_follow[s][c], m_tuser[s], m_tlast[s]));
+              tb_fail($sformatf(
+                      "%s egress: class %0d beat %0d after XOFF was sampled high (abort %0d, last %0d)",
+                      side_name[s],
+                      c,
+                      xoff_follow[s][c],
+                      m_tuser[s],
+                      m_tlast[s]
+                      ));
           end
           if (xoff_follow[s][c] > xoff_follow_max[s]) xoff_follow_max[s] = xoff_follow[s][c];
           if (xoff_follow[s][c] > xoff_follow_now[s]) xoff_follow_now[s] = xoff_follow[s][c];
@@ -437,7 +614,7 @@ module tb;
         2:
         if (pready[s]) begin
           apb_rdata[apb_cur[s].id] = prdata[s];
-          apb_err[apb_cur[s].id] = pslverr[s];
+          apb_err[apb_cur[s].id]   = pslverr[s];
           psel[s] <= 0;
           penable[s] <= 0;
           apb_state[s] = 0;
@@ -456,8 +633,8 @@ module tb;
       end
 
   // Register access through the engine
-  task automatic apb_access(int s, bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                            output bit err);
+  task automatic apb_access(int s, bit write, bit [11:0] addr, bit [31:0] wdata,
+                            output bit [31:0] rdata, output bit err);
     apb_req_t req;
     int id;
     id = apb_next_id++;
@@ -468,7 +645,7 @@ module tb;
     apb_q[s].push_back(req);
     while (!apb_err.exists(id)) @(posedge clk);
     rdata = apb_rdata[id];
-    err = apb_err[id];
+    err   = apb_err[id];
     apb_rdata.delete(id);
     apb_err.delete(id);
   endtask
@@ -478,22 +655,32 @@ module tb;
     bit err;
     apb_access(s, 1, addr, data, rdata, err);
     if (err != expect_err)
-      tb_fail($sformatf("%s write %03h = %0h: PSLVERR %0d, expected %0d", side_name[s], addr, data, err,
-                        expect_err));
+      tb_fail($sformatf(
+              "%s write %03h = %0h: PSLVERR %0d, expected %0d",
+              side_name[s],
+              addr,
+              data,
+              err,
+              expect_err
+              ));
   endtask
 
   task automatic reg_read(int s, bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0);
     bit err;
     apb_access(s, 0, addr, 0, data, err);
     if (err != expect_err)
-      tb_fail($sformatf("%s read %03h: PSLVERR %0d, expected %0d", side_name[s], addr, err, expect_err));
+      tb_fail($sformatf(
+              "%s read %03h: PSLVERR %0d, expected %0d", side_name[s], addr, err, expect_err));
   endtask
 
   task automatic reg_expect(int s, bit [11:0] addr, bit [31:0] want, bit [31:0] mask = '1);
     bit [31:0] data;
     reg_read(s, addr, data);
     if ((data & mask) != (want & mask))
-      tb_fail($sformatf("%s register %03h reads %0h, expected %0h", side_name[s], addr, data & mask, want & mask));
+      tb_fail(
+          $sformatf(
+          "%s register %03h reads %0h, expected %0h", side_name[s], addr, data & mask, want & mask
+          ));
   endtask
 
   task automatic read_counter(int s, int index, output int value);
@@ -564,8 +751,13 @@ module tb;
       PICK_CREDIT:
       if (f.is_normal()) begin
         for (int k = 0; k < 2; k++)
-        if (f.cred_valid(k) && f.cred_class(k) == pick_arg[d] && last_total_known[d][pick_arg[d]] &&
-            f.cred_total(k) != last_total[d][pick_arg[d]])
+        if (f.cred_valid(
+                k
+            ) && f.cred_class(
+                k
+            ) == pick_arg[d] && last_total_known[d][pick_arg[d]] && f.cred_total(
+                k
+            ) != last_total[d][pick_arg[d]])
           return 1;
       end
       PICK_MIDCELL: return !f.is_ctrl() && model[d].tx_start_offset != 0;
@@ -586,7 +778,7 @@ module tb;
       g = f.copy();
       case (pick_act[d])
         ACT_DROP: drop = 1;
-        ACT_FLIP: raw[$urandom_range(8 * PAL_FLIT_BYTES - 1)] ^= 1'b1;
+        ACT_FLIP: raw[$urandom_range(8*PAL_FLIT_BYTES-1)] ^= 1'b1;
         ACT_TYPE: begin
           g.slots = 0;
           g.cls = 3'd5;
@@ -594,7 +786,7 @@ module tb;
         end
         ACT_ACK: begin
           g.ack = model[1-d].tx_next + 300;
-          raw = g.pack();
+          raw   = g.pack();
         end
         ACT_CREDIT: begin
           g.cred[1] = {1'b1, 3'(pick_arg2[d]), 12'(model[1-d].rcvd[pick_arg2[d]] + 2000)};
@@ -602,23 +794,23 @@ module tb;
         end
         ACT_CLASS: begin
           g.cls = f.cls + 1;
-          raw = g.pack();
+          raw   = g.pack();
         end
         ACT_EOP: begin
           g.eop[model[d].tx_completing] = 1'b1;
           raw = g.pack();
         end
-        default: ;
+        default:  ;
       endcase
       if (pick_act[d] >= ACT_TYPE) hdr_injected[d]++;
     end
     if (err_rate[d] > 0 && $urandom_range(err_rate[d] - 1) == 0) begin
-      raw[$urandom_range(8 * PAL_FLIT_BYTES - 1)] ^= 1'b1;
+      raw[$urandom_range(8*PAL_FLIT_BYTES-1)] ^= 1'b1;
       flips[d]++;
     end
     if (burst_left[d] > 0) begin
       burst_left[d]--;
-      for (int k = 0; k < 8; k++) raw[$urandom_range(8 * PAL_FLIT_BYTES - 1)] ^= 1'b1;
+      for (int k = 0; k < 8; k++) raw[$urandom_range(8*PAL_FLIT_BYTES-1)] ^= 1'b1;
     end
     return raw;
   endfunction
@@ -640,7 +832,15 @@ module tb;
     f.unpack(raw);
     was_pending = model[s].nak_pending;
     result = model[s].on_rx(f, why);
-    if (trace) $display("[%0d] %s receives %s: %s %s", cycle, side_name[s], f.describe(), result.name(), why.name());
+    if (trace)
+      $display(
+          "[%0d] %s receives %s: %s %s",
+          cycle,
+          side_name[s],
+          f.describe(),
+          result.name(),
+          why.name()
+      );
     rx_results[s][result]++;
     case (result)
       RX_CRC: if (model[s].state == M_ACTIVE) cover_hit(CP_CRC_ERR);
@@ -651,6 +851,7 @@ module tb;
         HC_CREDIT: cover_hit(CP_HDR_CREDIT);
         HC_CLASS: cover_hit(CP_HDR_CLASS);
         HC_EOP: cover_hit(CP_HDR_EOP);
+        HC_ALLOC: cover_hit(CP_HDR_ALLOC);
         default: ;
       endcase
       RX_DUP: begin
@@ -662,7 +863,8 @@ module tb;
       if (model[s].flushes_seen != model[s].flushes) begin
         model[s].flushes_seen = model[s].flushes;
         cover_hit(CP_PEER_FLUSH);
-        link_loss_event();
+        note_flush_loss(s);
+        flush_event();
       end
       default: ;
     endcase
@@ -673,7 +875,7 @@ module tb;
     for (int s = 0; s < SIDES; s++)
     if (rst_n[s] && retrain_req[s] && !retrain_ack[s] && !phy_hold) begin
       if (!training) begin
-        training = 1;
+        training   = 1;
         train_left = train_time;
         retrains++;
         link_up[0] <= 0;
@@ -695,7 +897,12 @@ module tb;
     end
 
     // Model link events
-    for (int s = 0; s < SIDES; s++) model[s].tick(!rst_n[s], link_up[s]);
+    if (!pre_reset)
+      for (int s = 0; s < SIDES; s++) model[s].tick(!rst_n[s], link_up[s], retrain_req[s]);
+    if (flush_remark > 0) begin
+      flush_remark--;
+      if (flush_remark == 0) for (int s = 0; s < SIDES; s++) sb[s].mark_flush(FLUSH_MARGIN_CELLS);
+    end
 
     // Channel, one direction per sending side
     for (int d = 0; d < SIDES; d++) begin
@@ -712,19 +919,24 @@ module tb;
       b.data = tx_data[d];
       if (rst_n[d] && tx_valid[d] && up) begin
         if (tx_start[d]) begin
-          if (tx_count[d] != 0) tb_fail($sformatf("%s flit start after %0d beats", side_name[d], tx_count[d]));
+          if (tx_count[d] != 0)
+            tb_fail($sformatf("%s flit start after %0d beats", side_name[d], tx_count[d]));
           tx_count[d] = 0;
           if (tx_data[d][PAL_HDR_SLOTS_LSB+:4] != 0) begin
             data_start_cycle[d] = cycle;
             data_start_count[d]++;
             data_start_header[d] = tx_data[d][31:0];
           end
-        end else if (tx_count[d] == 0) tb_fail($sformatf("%s PHY beat without a flit start", side_name[d]));
+        end else if (tx_count[d] == 0)
+          tb_fail($sformatf("%s PHY beat without a flit start", side_name[d]));
         tx_raw[d][512*tx_count[d]+:512] = tx_data[d];
         tx_count[d]++;
       end else begin
         if (tx_count[d] != 0 && up && rst_n[d])
-          tb_fail($sformatf("%s flit cut after %0d beats, header %08h", side_name[d], tx_count[d], tx_raw[d][31:0]));
+          tb_fail(
+              $sformatf(
+              "%s flit cut after %0d beats, header %08h", side_name[d], tx_count[d], tx_raw[d][31:0]
+              ));
         tx_count[d] = 0;
       end
       chan[d].push_back(b);
@@ -741,10 +953,17 @@ module tb;
         f.unpack(tx_raw[d]);
         tx_flits[d]++;
         rewinds_before = model[d].rewinds;
-        wraps_before = model[d].rewinds_at_wrap;
+        wraps_before   = model[d].rewinds_at_wrap;
         // A flit that ends as its bridge enters reset is not checked, because
         // the model has already restarted that side
         if (reset_left[d] == 0) model[d].on_tx(f);
+        while (model[d].head_slot.size() > 0) begin
+          cell_t head;
+          head = '0;
+          head[PAL_SLOT_BITS-1:0] = model[d].head_slot.pop_front();
+          void'(model[d].head_cls.pop_front());
+          sb[d].note_sent(head);
+        end
         if (trace) $display("[%0d] %s sends %s", cycle, side_name[d], f.describe());
         if (!f.is_ctrl() && f.seq == 10'd1023) cover_hit(CP_SEQ_WRAP);
         if (model[d].rewinds != rewinds_before) cover_hit(CP_REWIND);
@@ -770,7 +989,7 @@ module tb;
       out = chan[d].pop_front();
       rx_valid[r] <= out.valid && link_up[r];
       rx_start[r] <= out.valid && out.start;
-      rx_data[r] <= out.data;
+      rx_data[r]  <= out.data;
 
       // Receiver model sees what the receiving port will sample
       if (!rst_n[r]) rx_count[r] = 0;
@@ -812,8 +1031,32 @@ module tb;
   // Testbench-level assertions
   // ---------------------------------------------------------------------------
 
+  // Copies of the testbench's own state for the assertions. They change only
+  // at the falling edge, so every simulator samples them the same way at the
+  // rising edge, whatever the order of the processes that wrote them.
+  bit chk_on;
+  bit exp_valid_q[SIDES][PAL_CLASSES];
+  cell_t exp_data_q[SIDES][PAL_CLASSES];
+  int follow_q[SIDES];
+  int held_q[SIDES][PAL_LOSSLESS];
+  int cap_q[SIDES][PAL_LOSSLESS];
+
+  always @(negedge clk) begin
+    chk_on <= !pre_reset;
+    exp_valid_q <= exp_valid;
+    exp_data_q <= exp_data;
+    follow_q <= xoff_follow_now;
+    for (int s = 0; s < SIDES; s++)
+    for (int c = 0; c < PAL_LOSSLESS; c++) begin
+      held_q[s][c] <= die_held[s][c];
+      cap_q[s][c]  <= cap_cfg[s][c];
+    end
+  end
+
+  // Each assertion below compares sampled ports with registered copies of the
+  // previous cycle. Verilator shares the state of $past, $rose, $stable and
+  // |=> between the instances of a generate loop, so those are not used here.
   for (genvar s = 0; s < SIDES; s++) begin : chk
-    // Packed copies of one side's ports for the sampled-value functions
     wire reset_n = rst_n[s];
     wire egress_valid = m_tvalid[s];
     wire egress_ready = m_tready[s];
@@ -826,70 +1069,77 @@ module tb;
     wire link = link_up[s];
     wire request = retrain_req[s];
     wire acknowledge = retrain_ack[s];
-    bit expect_valid;
-    bit [511:0] expect_data;
-    int follow;
+    wire expect_valid = exp_valid_q[s][egress_class];
+    wire [511:0] expect_data = exp_data_q[s][egress_class];
+    wire [31:0] follow = follow_q[s];
 
-    always_comb begin
-      expect_valid = exp_valid[s][egress_class];
-      expect_data = exp_data[s][egress_class];
-      follow = xoff_follow_now[s];
+    // Previous cycle, sampled at the rising edge
+    bit reset_prev;
+    bit hold_prev;
+    bit [516:0] beat_prev;
+    bit held_prev;
+    bit falls_prev;
+    int beats_left;
+    int follow_prev;
+
+    always @(posedge clk) begin
+      reset_prev  <= reset_n;
+      hold_prev   <= reset_n && egress_valid && !egress_ready;
+      beat_prev   <= {egress_class, egress_last, egress_abort, egress_data};
+      held_prev   <= reset_n && request && !acknowledge;
+      falls_prev  <= reset_n && request && acknowledge;
+      follow_prev <= follow;
+      if (!reset_n || !link) beats_left <= 0;
+      else if (phy_valid && phy_start) beats_left <= PAL_FLIT_BEATS - 1;
+      else if (beats_left > 0) beats_left <= beats_left - 1;
     end
 
     // No port takes or offers a transfer in reset and at the first edge after it
     a_reset_quiet :
-    assert property (@(posedge clk) !reset_n || $rose(reset_n) |->
-      !s_tready[s] && !egress_valid && !phy_valid && !die_cv[s] && !pready[s] && !request && !irq[s])
+    assert property (@(posedge clk) !chk_on || (reset_n && reset_prev) ||
+      (!s_tready[s] && !egress_valid && !phy_valid && !die_cv[s] && !pready[s] && !request && !irq[s]))
     else tb_fail($sformatf("%s: assertion a_reset_quiet failed", side_name[s]));
 
     // Egress holds a beat under backpressure
     a_egress_hold :
-    assert property (@(posedge clk) disable iff (!reset_n)
-      egress_valid && !egress_ready |=> egress_valid && $stable(egress_data) && $stable(egress_class) &&
-      $stable(egress_last) && $stable(egress_abort))
+    assert property (@(posedge clk) !chk_on || !reset_n || !hold_prev ||
+      (egress_valid && {egress_class, egress_last, egress_abort, egress_data} == beat_prev))
     else tb_fail($sformatf("%s: assertion a_egress_hold failed", side_name[s]));
 
     // Four consecutive beats per flit
     a_flit_beats :
-    assert property (@(posedge clk) disable iff (!reset_n || !link)
-      phy_valid && phy_start |=> phy_valid && !phy_start ##1 phy_valid && !phy_start ##1 phy_valid && !phy_start)
+    assert property (@(posedge clk) !chk_on || !reset_n || !link || beats_left == 0 || (phy_valid && !phy_start))
     else tb_fail($sformatf("%s: assertion a_flit_beats failed", side_name[s]));
 
     // Retrain request held until acknowledged, then dropped
     a_retrain_held :
-    assert property (@(posedge clk) disable iff (!reset_n) request && !acknowledge |=> request)
+    assert property (@(posedge clk) !chk_on || !reset_n || !held_prev || request)
     else tb_fail($sformatf("%s: assertion a_retrain_held failed", side_name[s]));
     a_retrain_falls :
-    assert property (@(posedge clk) disable iff (!reset_n) request && acknowledge |=> !request)
+    assert property (@(posedge clk) !chk_on || !reset_n || !falls_prev || !request)
     else tb_fail($sformatf("%s: assertion a_retrain_falls failed", side_name[s]));
 
     // Zero wait states out of reset
     a_apb_ready :
-    assert property (@(posedge clk) reset_n && psel[s] && penable[s] |-> pready[s])
+    assert property (@(posedge clk) !chk_on || !reset_n || !(psel[s] && penable[s]) || pready[s])
     else tb_fail($sformatf("%s: assertion a_apb_ready failed", side_name[s]));
 
     // Every lossless cell exactly once and in order within its class
     a_lossless_order :
-    assert property (@(posedge clk) disable iff (!reset_n)
-      egress_valid && egress_ready && !egress_abort && egress_class < PAL_LOSSLESS && expect_valid |->
+    assert property (@(posedge clk) !chk_on || !reset_n ||
+      !(egress_valid && egress_ready && !egress_abort && egress_class < PAL_LOSSLESS && expect_valid) ||
       egress_data == expect_data)
     else tb_fail($sformatf("%s: assertion a_lossless_order failed", side_name[s]));
 
     // Beats that follow a sampled XOFF
     a_xoff_beats :
-    assert property (@(posedge clk) disable iff (!reset_n) follow <= XOFF_BEATS_MAX || $past(follow) > XOFF_BEATS_MAX)
+    assert property (@(posedge clk) !chk_on || !reset_n || follow <= XOFF_BEATS_MAX || follow_prev > XOFF_BEATS_MAX)
     else tb_fail($sformatf("%s: assertion a_xoff_beats failed", side_name[s]));
 
     // Die credits never above the cap
     for (genvar c = 0; c < PAL_LOSSLESS; c++) begin : cls
-      int held;
-      int cap;
-      always_comb begin
-        held = die_held[s][c];
-        cap = cap_cfg[s][c];
-      end
       a_die_credit :
-      assert property (@(posedge clk) disable iff (!reset_n) held <= cap)
+      assert property (@(posedge clk) !chk_on || !reset_n || held_q[s][c] <= cap_q[s][c])
       else tb_fail($sformatf("%s: assertion a_die_credit failed", side_name[s]));
     end
   end
@@ -900,7 +1150,8 @@ module tb;
     int over;
     over = 0;
     for (int s = 0; s < SIDES; s++)
-    for (int c = 0; c < PAL_CLASSES; c++) if (model[s].credit_used(c) > model[s].credit_limit[c]) over++;
+    for (int c = 0; c < PAL_CLASSES; c++)
+    if (model[s].credit_used(c) > model[s].credit_limit[c]) over++;
     farend_errors_seen <= over;
   end
   a_farend_credit :
@@ -922,29 +1173,46 @@ module tb;
   // Hold a bridge in reset for a number of cycles
   task automatic reset_side(int s, int length, bit access_after = 1);
     @(posedge clk);
-    reset_left[s] = length + 1;
+    reset_left[s]   = length + 1;
     first_access[s] = access_after;
     model[s].reset();
-    link_loss_event();
+    sb[s].mark_loss();
+    flush_event();
     progress($sformatf("reset %s for %0d cycles", side_name[s], length));
     while (reset_left[s] > 1) @(posedge clk);
   endtask
 
-  // Reset with a register read queued, so it starts in the first cycle after the reset
-  task automatic reset_with_access(int s, int length);
+  // Reset with a register access queued, so it starts in the first cycle after the reset
+  task automatic reset_with_access(int s, int length, bit write = 0,
+                                   bit [11:0] addr = PAL_REG_WINDOW, bit [31:0] wdata = 0,
+                                   bit [31:0] want = PAL_RST_WINDOW);
     bit [31:0] data;
     fork
       reset_side(s, length, 1);
       begin
         @(posedge clk);
-        reg_read(s, PAL_REG_WINDOW, data);
+        if (write) reg_write(s, addr, wdata);
+        else reg_read(s, addr, data);
       end
     join
     if (apb_start_cycle[apb_next_id-1] != release_cycle[s])
-      tb_fail($sformatf("%s APB access started %0d cycles after the reset ended", side_name[s],
-                        apb_start_cycle[apb_next_id-1] - release_cycle[s]));
-    if (data[PAL_WINDOW_W-1:0] != PAL_RST_WINDOW)
-      tb_fail($sformatf("%s WINDOW reads %0d after reset, expected %0d", side_name[s], data, PAL_RST_WINDOW));
+      tb_fail($sformatf(
+              "%s APB access started %0d cycles after the reset ended",
+              side_name[s],
+              apb_start_cycle[apb_next_id-1] - release_cycle[s]
+              ));
+    if (write) begin
+      reg_read(s, addr, data);
+      cover_hit(CP_REG_FIRST_WRITE);
+    end
+    if (data != want)
+      tb_fail($sformatf(
+              "%s register %03h reads %0h after the first-cycle access, expected %0h",
+              side_name[s],
+              addr,
+              data,
+              want
+              ));
   endtask
 
   task automatic wait_active(int s, int limit = 20000);
@@ -955,7 +1223,8 @@ module tb;
       cycles(20);
       link_state(s, state);
       if (cycle - start > limit) begin
-        tb_fail($sformatf("%s not ACTIVE after %0d cycles (state %0d)", side_name[s], limit, state));
+        tb_fail($sformatf("%s not ACTIVE after %0d cycles (state %0d)", side_name[s], limit, state
+                ));
         return;
       end
     end while (state != PAL_LK_ACTIVE);
@@ -1002,7 +1271,10 @@ module tb;
     reg_write(s, PAL_REG_WINDOW, value);
     reg_read(s, PAL_REG_WINDOW, data);
     if (data[PAL_WINDOW_W-1:0] != expect_value)
-      tb_fail($sformatf("%s WINDOW written %0d reads %0d, expected %0d", side_name[s], value, data, expect_value));
+      tb_fail(
+          $sformatf(
+          "%s WINDOW written %0d reads %0d, expected %0d", side_name[s], value, data, expect_value
+          ));
     if (expect_value != value) cover_hit(CP_WINDOW_CLAMP);
   endtask
 
@@ -1010,8 +1282,10 @@ module tb;
   task automatic sw_reinit(int s);
     reg_write(s, PAL_REG_CTRL, 1 << PAL_CTRL_REINIT_BIT);
     model[s].enter_init(1);
-    model[s].tag_unsure = 1;
-    link_loss_event();
+    model[s].tag_unsure   = 1;
+    model[s].flushes_seen = model[s].flushes;
+    note_flush_loss(s);
+    flush_event();
     progress($sformatf("software re-init of %s", side_name[s]));
   endtask
 
@@ -1024,10 +1298,10 @@ module tb;
     for (int s = 0; s < SIDES; s++) begin
       src_stop[s] = 1;
       m_xoff[s] <= 0;
-      ready_pct[s] = 100;
-      err_rate[s] = 0;
+      ready_pct[s]  = 100;
+      err_rate[s]   = 0;
       burst_left[s] = 0;
-      pick_mode[s] = PICK_NONE;
+      pick_mode[s]  = PICK_NONE;
     end
     start = cycle;
     quiet = 0;
@@ -1040,8 +1314,12 @@ module tb;
       if (sb[0].owed_lossless() == 0 && sb[1].owed_lossless() == 0 && quiet >= 600) break;
     end
     if (sb[0].owed_lossless() != 0 || sb[1].owed_lossless() != 0)
-      tb_fail($sformatf("drain: %0d and %0d lossless packets still owed after %0d cycles", sb[0].owed_lossless(),
-                        sb[1].owed_lossless(), limit));
+      tb_fail($sformatf(
+              "drain: %0d and %0d lossless packets still owed after %0d cycles",
+              sb[0].owed_lossless(),
+              sb[1].owed_lossless(),
+              limit
+              ));
     for (int s = 0; s < SIDES; s++) begin
       sb[s].final_check();
       progress(sb[s].summary());
@@ -1066,7 +1344,8 @@ module tb;
     if (exact_hdr && value != model[s].hdr_err)
       tb_fail($sformatf("%s HDR_ERR %0d, model %0d", side_name[s], value, model[s].hdr_err));
     read_counter(s, PAL_CNT_DUP, value);
-    if (exact_crc && value != model[s].dup) tb_fail($sformatf("%s DUP %0d, model %0d", side_name[s], value, model[s].dup));
+    if (exact_crc && value != model[s].dup)
+      tb_fail($sformatf("%s DUP %0d, model %0d", side_name[s], value, model[s].dup));
     read_counter(s, PAL_CNT_SEQ_ERR, value);
     if (exact_crc && value != model[s].seq_err)
       tb_fail($sformatf("%s SEQ_ERR %0d, model %0d", side_name[s], value, model[s].seq_err));
@@ -1140,9 +1419,14 @@ module tb;
     load(1, 100, 8);
     cycles(2000);
     measure_goodput(1, GOODPUT_CYCLES, percent);
-    progress($sformatf("goodput at B's egress %0.2f%% over %0d cycles (target %0.1f%%)", percent, GOODPUT_CYCLES,
-                       GOODPUT_TARGET));
-    if (percent < GOODPUT_TARGET) tb_fail($sformatf("goodput %0.2f%% below %0.1f%%", percent, GOODPUT_TARGET));
+    progress($sformatf(
+             "goodput at B's egress %0.2f%% over %0d cycles (target %0.1f%%)",
+             percent,
+             GOODPUT_CYCLES,
+             GOODPUT_TARGET
+             ));
+    if (percent < GOODPUT_TARGET)
+      tb_fail($sformatf("goodput %0.2f%% below %0.1f%%", percent, GOODPUT_TARGET));
     drain();
     check_counters(0);
     check_counters(1);
@@ -1184,14 +1468,24 @@ module tb;
       tx_latency = data_start_cycle[0] - ingress_cycle[0];
       // The beat is presented one edge before the edge that first samples it
       rx_latency = egress_rise_cycle - 1 - rx_data_end_cycle;
-      progress($sformatf("class %0d: ingress to PHY %0d cycles, last PHY beat to egress %0d cycles", c, tx_latency,
-                         rx_latency));
+      progress($sformatf(
+               "class %0d: ingress to PHY %0d cycles, last PHY beat to egress %0d cycles",
+               c,
+               tx_latency,
+               rx_latency
+               ));
       if (tx_latency > tx_worst) tx_worst = tx_latency;
       if (rx_latency > rx_worst) rx_worst = rx_latency;
     end
-    progress($sformatf("worst ingress to PHY %0d cycles (limit %0d), last PHY beat to egress %0d (limit %0d)",
-                       tx_worst, TX_LATENCY_MAX, rx_worst, RX_LATENCY_MAX));
-    if (tx_worst > TX_LATENCY_MAX) tb_fail($sformatf("ingress to PHY latency %0d cycles", tx_worst));
+    progress($sformatf(
+             "worst ingress to PHY %0d cycles (limit %0d), last PHY beat to egress %0d (limit %0d)",
+             tx_worst,
+             TX_LATENCY_MAX,
+             rx_worst,
+             RX_LATENCY_MAX
+             ));
+    if (tx_worst > TX_LATENCY_MAX)
+      tb_fail($sformatf("ingress to PHY latency %0d cycles", tx_worst));
     if (rx_worst > RX_LATENCY_MAX) tb_fail($sformatf("PHY to egress latency %0d cycles", rx_worst));
     for (int c = 0; c < PAL_CLASSES; c++) src_budget[0][c] = -1;
     drain();
@@ -1209,11 +1503,21 @@ module tb;
     err_rate[1] = 100;
     cycles(500);
     measure_goodput(1, GOODPUT_CYCLES, noisy);
-    progress($sformatf("goodput at 1 flit error in 100: %0.2f%%, %0.1f%% of error-free (target %0.0f%%), %0d and %0d flits hit",
-                       noisy, 100.0 * noisy / clean, 100.0 * ERROR_RATIO_TARGET, flips[0], flips[1]));
+    progress($sformatf(
+             "goodput at 1 flit error in 100: %0.2f%%, %0.1f%% of error-free (target %0.0f%%), %0d and %0d flits hit",
+             noisy,
+             100.0 * noisy / clean,
+             100.0 * ERROR_RATIO_TARGET,
+             flips[0],
+             flips[1]
+             ));
     if (noisy < ERROR_RATIO_TARGET * clean)
-      tb_fail($sformatf("goodput with errors %0.2f%% is below %0.0f%% of %0.2f%%", noisy, 100.0 * ERROR_RATIO_TARGET,
-                        clean));
+      tb_fail($sformatf(
+              "goodput with errors %0.2f%% is below %0.0f%% of %0.2f%%",
+              noisy,
+              100.0 * ERROR_RATIO_TARGET,
+              clean
+              ));
     drain();
     check_counters(0);
     check_counters(1);
@@ -1228,11 +1532,19 @@ module tb;
       progress($sformatf("%s sent no data flit within 200 cycles of link-up", side_name[s]));
       return;
     end
-    progress($sformatf("%s first data flit %0d cycles after link-up (limit %0d), seq %0d", side_name[s],
-                       data_start_cycle[s] - linkup_cycle, RELINK_MAX, data_start_header[s][9:0]));
+    progress($sformatf(
+             "%s first data flit %0d cycles after link-up (limit %0d), seq %0d",
+             side_name[s],
+             data_start_cycle[s] - linkup_cycle,
+             RELINK_MAX,
+             data_start_header[s][9:0]
+             ));
     if (data_start_cycle[s] - linkup_cycle > RELINK_MAX)
-      tb_fail($sformatf("%s first replayed flit %0d cycles after link-up", side_name[s],
-                        data_start_cycle[s] - linkup_cycle));
+      tb_fail($sformatf(
+              "%s first replayed flit %0d cycles after link-up",
+              side_name[s],
+              data_start_cycle[s] - linkup_cycle
+              ));
   endtask
 
   task automatic retrain_by_software(int s, int time_cycles, bit check_first = 1);
@@ -1274,7 +1586,8 @@ module tb;
     wait_both_active();
     reg_read(1 - s, PAL_REG_IRQ_STATUS, value);
     if (!value[PAL_IRQ_PEER_INIT_BIT])
-      tb_fail($sformatf("%s shows no peer INIT interrupt after %s was reset", side_name[1-s], side_name[s]));
+      tb_fail($sformatf(
+              "%s shows no peer INIT interrupt after %s was reset", side_name[1-s], side_name[s]));
     cycles(3000);
     drain();
   endtask
@@ -1289,18 +1602,21 @@ module tb;
     cycles(1000);
     for (int k = 0; k < 6; k++) begin
       longint mark;
-      pick_mode[1] = PICK_CREDIT;
-      pick_arg[1] = 5;
-      pick_act[1] = ACT_FLIP;
+      pick_mode[1]  = PICK_CREDIT;
+      pick_arg[1]   = 5;
+      pick_act[1]   = ACT_FLIP;
       pick_count[1] = 1;
       while (pick_count[1] != 0) @(posedge clk);
       cover_hit(CP_CREDIT_ONLY_LOST);
       if (model[0].credit_used(5) >= 3) cover_hit(CP_CREDIT_STARVED);
       mark = egress_class_beats[1][5];
       cycles(400);
-      progress($sformatf("class 5 update corrupted, %0d class 5 beats in the next 400 cycles",
-                         egress_class_beats[1][5] - mark));
-      if (egress_class_beats[1][5] == mark) tb_fail("class 5 starved after its credit update was lost");
+      progress($sformatf(
+               "class 5 update corrupted, %0d class 5 beats in the next 400 cycles",
+               egress_class_beats[1][5] - mark
+               ));
+      if (egress_class_beats[1][5] == mark)
+        tb_fail("class 5 starved after its credit update was lost");
     end
     drain();
   endtask
@@ -1313,13 +1629,13 @@ module tb;
     load(1, 5, 2);
     while (!(model[0].tx_next >= 10'd1000 && model[0].tx_next < 10'd1010)) @(posedge clk);
     progress($sformatf("A at sequence %0d, corrupting a flit near the wrap", model[0].tx_next));
-    pick_mode[1] = PICK_NAK;
-    pick_act[1] = ACT_DROP;
+    pick_mode[1]  = PICK_NAK;
+    pick_act[1]   = ACT_DROP;
     pick_count[1] = 1;
-    pick_mode[0] = PICK_SEQ_RANGE;
-    pick_arg[0] = 1018;
-    pick_arg2[0] = 1023;
-    pick_act[0] = ACT_FLIP;
+    pick_mode[0]  = PICK_SEQ_RANGE;
+    pick_arg[0]   = 1018;
+    pick_arg2[0]  = 1023;
+    pick_act[0]   = ACT_FLIP;
     pick_count[0] = 1;
     while (pick_count[1] != 0) @(posedge clk);
     cover_hit(CP_NAK_LOST);
@@ -1337,8 +1653,8 @@ module tb;
     load(1, 50, 6);
     cycles(2000);
     for (int k = 0; k < 2; k++) begin
-      pick_mode[0] = PICK_DATA;
-      pick_act[0] = ACT_FLIP;
+      pick_mode[0]  = PICK_DATA;
+      pick_act[0]   = ACT_FLIP;
       pick_count[0] = 1;
       while (!model[0].in_replay) @(posedge clk);
       cover_hit(CP_REWIND);
@@ -1363,20 +1679,23 @@ module tb;
     set_class_load(0, 0, 60, 4);
     load(1, 20, 4);
     m_xoff[1] <= 8'hC1;
-    progress("best-effort flood with classes 0, 6 and 7 held at B, so class 0 fills its reserved minimum");
+    progress(
+        "best-effort flood with classes 0, 6 and 7 held at B, so class 0 fills its reserved minimum");
     cycles(3000);
     cover_hit(CP_BE_FLOOD_AT_MIN);
     m_xoff[1][0] <= 0;
     mark = egress_class_beats[1][0];
     cycles(2000);
-    progress($sformatf("class 0 delivered %0d beats during the flood", egress_class_beats[1][0] - mark));
+    progress($sformatf(
+             "class 0 delivered %0d beats during the flood", egress_class_beats[1][0] - mark));
     if (egress_class_beats[1][0] == mark) tb_fail("class 0 starved by the best-effort flood");
     reg_write(0, PAL_REG_MIN + 0, 1024);
     cover_hit(CP_MIN_RAISED);
     progress("class 0 MIN raised to 1024 during the flood");
     mark = egress_class_beats[1][0];
     cycles(3000);
-    progress($sformatf("class 0 delivered %0d beats after the raise", egress_class_beats[1][0] - mark));
+    progress($sformatf(
+             "class 0 delivered %0d beats after the raise", egress_class_beats[1][0] - mark));
     if (egress_class_beats[1][0] == mark) tb_fail("class 0 starved after its MIN was raised");
     m_xoff[1] <= 0;
     cycles(1000);
@@ -1396,15 +1715,16 @@ module tb;
     while (model[0].credit_used(0) < model[0].credit_limit[0]) @(posedge clk);
     progress("class 0 far-end credit spent, sending credit totals beyond the allocation");
     cover_hit(CP_CREDIT_STARVED);
-    pick_mode[1] = PICK_NORMAL;
-    pick_act[1] = ACT_CREDIT;
-    pick_arg2[1] = 0;
+    pick_mode[1]  = PICK_NORMAL;
+    pick_act[1]   = ACT_CREDIT;
+    pick_arg2[1]  = 0;
     pick_count[1] = 5;
     while (pick_count[1] != 0) @(posedge clk);
     cycles(500);
     read_counter(0, PAL_CNT_HDR_ERR, value);
     progress($sformatf("A HDR_ERR %0d, model %0d", value, model[0].hdr_err));
-    if (value != model[0].hdr_err) tb_fail($sformatf("A HDR_ERR %0d, model %0d", value, model[0].hdr_err));
+    if (value != model[0].hdr_err)
+      tb_fail($sformatf("A HDR_ERR %0d, model %0d", value, model[0].hdr_err));
     m_xoff[1][0] <= 0;
     drain();
   endtask
@@ -1414,8 +1734,8 @@ module tb;
     load(0, 100, 6);
     load(1, 0);
     cycles(500);
-    pick_mode[1] = PICK_NORMAL;
-    pick_act[1] = ACT_DROP;
+    pick_mode[1]  = PICK_NORMAL;
+    pick_act[1]   = ACT_DROP;
     pick_count[1] = -1;
     progress("holding B's acks back");
     cycles(1000);
@@ -1466,8 +1786,10 @@ module tb;
     join_none
     mark = egress_beats[1] - egress_class_beats[1][0];
     cycles(3000);
-    progress($sformatf("other classes delivered %0d beats while class 0 was held",
-                       egress_beats[1] - egress_class_beats[1][0] - mark));
+    progress($sformatf(
+             "other classes delivered %0d beats while class 0 was held",
+             egress_beats[1] - egress_class_beats[1][0] - mark
+             ));
     if (egress_beats[1] - egress_class_beats[1][0] - mark < 1000)
       tb_fail("other classes stalled while class 0 was held mid-cell");
     m_xoff[1][0] <= 0;
@@ -1486,8 +1808,12 @@ module tb;
     end
     m_xoff[0] <= 0;
     m_xoff[1] <= 0;
-    progress($sformatf("at most %0d and %0d beats followed a sampled XOFF (limit %0d)", xoff_follow_max[0],
-                       xoff_follow_max[1], XOFF_BEATS_MAX));
+    progress($sformatf(
+             "at most %0d and %0d beats followed a sampled XOFF (limit %0d)",
+             xoff_follow_max[0],
+             xoff_follow_max[1],
+             XOFF_BEATS_MAX
+             ));
     drain();
   endtask
 
@@ -1526,13 +1852,16 @@ module tb;
     wait_both_active();
     mark = egress_class_beats[1][0] + egress_class_beats[1][1];
     cycles(2000);
-    progress($sformatf("classes 0 and 1 delivered %0d beats while class 2 was still held",
-                       egress_class_beats[1][0] + egress_class_beats[1][1] - mark));
+    progress($sformatf(
+             "classes 0 and 1 delivered %0d beats while class 2 was still held",
+             egress_class_beats[1][0] + egress_class_beats[1][1] - mark
+             ));
     if (egress_class_beats[1][0] + egress_class_beats[1][1] == mark)
       tb_fail("classes 0 and 1 did not recover while class 2 was held");
     m_xoff[1][2] <= 0;
     cycles(200);
-    if (sb[0].egress_open[2] == held) tb_fail($sformatf("class 2 packet %0d still open at B after XOFF fell", held.id));
+    if (sb[0].egress_open[2] == held)
+      tb_fail($sformatf("class 2 packet %0d still open at B after XOFF fell", held.id));
     drain();
   endtask
 
@@ -1548,16 +1877,17 @@ module tb;
     end
     cover_hit(CP_ONE_WAY_RETRAINS);
     link_state(0, state);
-    if (state != PAL_LK_ACTIVE) tb_fail($sformatf("A in state %0d after five retrains, expected ACTIVE", state));
+    if (state != PAL_LK_ACTIVE)
+      tb_fail($sformatf("A in state %0d after five retrains, expected ACTIVE", state));
     reg_read(0, PAL_REG_IRQ_STATUS, data);
     if (data[PAL_IRQ_FAILED_BIT]) tb_fail("A raised the FAILED interrupt");
     drain();
   endtask
 
   task automatic test_dup_class_mismatch();
-    int naks_before;
-    int naks_after;
-    int dups;
+    int  naks_before;
+    int  naks_after;
+    int  dups;
     real percent;
     load(0, 100, 3);
     load(1, 60, 3);
@@ -1567,8 +1897,10 @@ module tb;
       link_loss(100);
       cycles(600);
       read_counter(1, PAL_CNT_NAK_SENT, naks_after);
-      progress($sformatf("link loss %0d: B sent %0d NAKs during recovery", k, naks_after - naks_before));
-      if (naks_after - naks_before > 2) tb_fail($sformatf("NAK storm: %0d NAKs after one link loss", naks_after - naks_before));
+      progress($sformatf(
+               "link loss %0d: B sent %0d NAKs during recovery", k, naks_after - naks_before));
+      if (naks_after - naks_before > 2)
+        tb_fail($sformatf("NAK storm: %0d NAKs after one link loss", naks_after - naks_before));
       measure_goodput(1, 4000, percent);
       progress($sformatf("goodput after recovery %0.2f%%", percent));
       if (percent < GOODPUT_TARGET) tb_fail($sformatf("goodput after recovery %0.2f%%", percent));
@@ -1576,6 +1908,463 @@ module tb;
     read_counter(1, PAL_CNT_DUP, dups);
     if (dups == 0) tb_fail("no duplicate was dropped after the link losses");
     drain();
+  endtask
+
+
+  // Every register at its reset value, with the link down
+  task automatic reset_values(int s);
+    progress($sformatf("reset values on %s", side_name[s]));
+    reg_expect(s, PAL_REG_CTRL, 0);
+    reg_expect(s, PAL_REG_STATUS, 0);
+    reg_expect(s, PAL_REG_IRQ_STATUS, 0);
+    reg_expect(s, PAL_REG_IRQ_ENABLE, 0);
+    reg_expect(s, PAL_REG_BE_MAX, PAL_RST_BE_MAX);
+    reg_expect(s, PAL_REG_WINDOW, PAL_RST_WINDOW);
+    reg_expect(s, PAL_REG_REPLAY_TIMER, PAL_RST_REPLAY_TIMER);
+    reg_expect(s, PAL_REG_COAL_BOUND, PAL_RST_COAL_BOUND);
+    reg_expect(s, PAL_REG_REFRESH, PAL_RST_REFRESH);
+    reg_expect(s, PAL_REG_REPLAY_THRESH, PAL_RST_REPLAY_THRESH);
+    reg_expect(s, PAL_REG_RETRAIN_LIMIT, PAL_RST_RETRAIN_LIMIT);
+    reg_expect(s, PAL_REG_RETRAIN_TIMEOUT, PAL_RST_RETRAIN_TIMEOUT);
+    reg_expect(s, PAL_REG_TAGS, 0);
+    for (int c = 0; c < PAL_CLASSES; c++) begin
+      reg_expect(s, PAL_REG_MIN + 12'(4 * c), PAL_RST_MIN);
+      reg_expect(s, PAL_REG_ALPHA + 12'(4 * c), PAL_RST_ALPHA);
+      reg_expect(s, PAL_REG_CREDIT_CAP + 12'(4 * c), PAL_RST_CREDIT_CAP);
+      reg_expect(s, PAL_REG_QUANTUM + 12'(4 * c), PAL_RST_QUANTUM);
+      reg_expect(s, PAL_REG_RX_ALLOC + 12'(4 * c), PAL_RST_RX_ALLOC);
+      reg_expect(s, PAL_REG_CREDIT_LIMIT + 12'(4 * c), PAL_RST_CREDIT_LIMIT);
+    end
+    for (int i = 0; i < PAL_COUNTERS; i++) reg_expect(s, PAL_REG_COUNTERS + 12'(4 * i), 0);
+  endtask
+
+  // Write a value, read back what the specification keeps, restore
+  task automatic write_expect(int s, bit [11:0] addr, bit [31:0] value, bit [31:0] want,
+                              bit [31:0] restore);
+    reg_write(s, addr, value);
+    reg_expect(s, addr, want);
+    reg_write(s, addr, restore);
+    if (want != value) cover_hit(CP_WINDOW_CLAMP);
+  endtask
+
+  // Unmapped and misaligned addresses
+  bit [11:0] unmapped[] = '{
+      12'h034,
+      12'h0FC,
+      12'h1C0,
+      12'h1FC,
+      12'h23C,
+      12'h2FC,
+      12'hFFC,
+      12'h011,
+      12'h101,
+      12'h202
+  };
+
+  task automatic read_write_checks(int s);
+    bit [31:0] data;
+    progress($sformatf("read, write, clamps and truncation on %s", side_name[s]));
+    write_expect(s, PAL_REG_BE_MAX, 1234, 1234, PAL_RST_BE_MAX);
+    write_expect(s, PAL_REG_BE_MAX, 2048, 2048, PAL_RST_BE_MAX);
+    write_expect(s, PAL_REG_BE_MAX, 2049, 2048, PAL_RST_BE_MAX);
+    write_expect(s, PAL_REG_BE_MAX, 32'h8000_0001, 2048, PAL_RST_BE_MAX);
+    write_expect(s, PAL_REG_BE_MAX, 0, 1, PAL_RST_BE_MAX);
+    write_expect(s, PAL_REG_WINDOW, 50, 50, PAL_RST_WINDOW);
+    write_expect(s, PAL_REG_WINDOW, 128, 96, PAL_RST_WINDOW);
+    write_expect(s, PAL_REG_WINDOW, 32'hFFFF_FFFF, 96, PAL_RST_WINDOW);
+    write_expect(s, PAL_REG_WINDOW, 0, 1, PAL_RST_WINDOW);
+    write_expect(s, PAL_REG_REPLAY_TIMER, 32'h0001_2345, 32'h2345, PAL_RST_REPLAY_TIMER);
+    write_expect(s, PAL_REG_REPLAY_TIMER, 0, 0, PAL_RST_REPLAY_TIMER);
+    write_expect(s, PAL_REG_COAL_BOUND, 32'hABCD_1234, 32'h1234, PAL_RST_COAL_BOUND);
+    write_expect(s, PAL_REG_REFRESH, 32'h0000_55AA, 32'h55AA, PAL_RST_REFRESH);
+    write_expect(s, PAL_REG_REPLAY_THRESH, 32'h1FF, 32'hFF, PAL_RST_REPLAY_THRESH);
+    write_expect(s, PAL_REG_RETRAIN_LIMIT, 32'h307, 32'h07, PAL_RST_RETRAIN_LIMIT);
+    write_expect(s, PAL_REG_RETRAIN_TIMEOUT, 32'h0FFF_FFFF, 32'hF_FFFF, PAL_RST_RETRAIN_TIMEOUT);
+    write_expect(s, PAL_REG_IRQ_ENABLE, 32'hFF, 32'h1F, 0);
+    for (int c = 0; c < PAL_CLASSES; c++) begin
+      bit [11:0] off;
+      off = 12'(4 * c);
+      write_expect(s, PAL_REG_MIN + off, 100 + c, 100 + c, PAL_RST_MIN);
+      write_expect(s, PAL_REG_MIN + off, 2049, 2048, PAL_RST_MIN);
+      write_expect(s, PAL_REG_MIN + off, 32'h8000_0000, 2048, PAL_RST_MIN);
+      write_expect(s, PAL_REG_ALPHA + off, 32'hF, 7, PAL_RST_ALPHA);
+      write_expect(s, PAL_REG_CREDIT_CAP + off, 32'h1020, 32'h020, PAL_RST_CREDIT_CAP);
+      write_expect(s, PAL_REG_QUANTUM + off, 200, 200, PAL_RST_QUANTUM);
+      write_expect(s, PAL_REG_QUANTUM + off, 0, 1, PAL_RST_QUANTUM);
+      write_expect(s, PAL_REG_QUANTUM + off, 32'h1FF, 32'hFF, PAL_RST_QUANTUM);
+      write_expect(s, PAL_REG_CREDIT_LIMIT + off, 1024, 1024, PAL_RST_CREDIT_LIMIT);
+      write_expect(s, PAL_REG_CREDIT_LIMIT + off, 1025, 1024, PAL_RST_CREDIT_LIMIT);
+      write_expect(s, PAL_REG_CREDIT_LIMIT + off, 32'h8000_0005, 1024, PAL_RST_CREDIT_LIMIT);
+      write_expect(s, PAL_REG_CREDIT_LIMIT + off, 5, 5, PAL_RST_CREDIT_LIMIT);
+    end
+
+    // The receive allocations sum to 1024 at most
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h0, 100);
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h4, 156);
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h8, 129, 1);
+    reg_expect(s, PAL_REG_RX_ALLOC + 12'h8, 128);
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h4, 157, 1);
+    reg_expect(s, PAL_REG_RX_ALLOC + 12'h4, 156);
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h4, 128);
+    reg_write(s, PAL_REG_RX_ALLOC + 12'h0, 128);
+    reg_expect(s, PAL_REG_RX_ALLOC + 12'h0, 128);
+
+    // Read-only registers ignore writes without an error
+    reg_read(s, PAL_REG_STATUS, data);
+    reg_write(s, PAL_REG_STATUS, 32'hFFFF_FFFF);
+    reg_expect(s, PAL_REG_STATUS, data);
+    reg_read(s, PAL_REG_TAGS, data);
+    reg_write(s, PAL_REG_TAGS, 32'hFFFF_FFFF);
+    reg_expect(s, PAL_REG_TAGS, data);
+
+    // Unmapped and misaligned addresses
+    foreach (unmapped[i]) begin
+      reg_read(s, unmapped[i], data, 1);
+      if (data != 0)
+        tb_fail($sformatf("%s unmapped read %03h returns %0h", side_name[s], unmapped[i], data));
+      reg_write(s, unmapped[i], 32'hFFFF_FFFF, 1);
+    end
+    reg_expect(s, PAL_REG_BE_MAX, PAL_RST_BE_MAX);
+    reg_expect(s, PAL_REG_MIN, PAL_RST_MIN);
+    reg_expect(s, PAL_REG_COUNTERS, 0);
+  endtask
+
+  task automatic test_regs();
+    bit [31:0] data;
+    int count_before;
+    int value;
+    reset_values(0);
+    reset_values(1);
+    read_write_checks(0);
+    read_write_checks(1);
+    bring_up();
+
+    // A link loss sets LINK_DOWN, the enable raises irq, write-one clears it
+    reg_write(0, PAL_REG_IRQ_ENABLE, 1 << PAL_IRQ_LINK_DOWN_BIT);
+    cycles(4);
+    if (irq[0] !== 1'b0) tb_fail("A irq high before any enabled event");
+    link_loss(50);
+    wait_both_active();
+    reg_read(0, PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_LINK_DOWN_BIT]) tb_fail("A IRQ_STATUS.LINK_DOWN clear after a link loss");
+    if (irq[0] !== 1'b1) tb_fail("A irq low with LINK_DOWN set and enabled");
+    reg_write(0, PAL_REG_IRQ_STATUS, 1 << PAL_IRQ_LINK_DOWN_BIT);
+    reg_read(0, PAL_REG_IRQ_STATUS, data);
+    if (data[PAL_IRQ_LINK_DOWN_BIT])
+      tb_fail("A IRQ_STATUS.LINK_DOWN not cleared by a write of one");
+    cycles(2);
+    if (irq[0] !== 1'b0) tb_fail("A irq high after LINK_DOWN was cleared");
+    reg_write(0, PAL_REG_IRQ_ENABLE, 0);
+
+    // Clear a counter while it counts
+    load(0, 100, 4);
+    load(1, 30, 4);
+    cycles(500);
+    for (int k = 0; k < 6; k++) begin
+      longint flits;
+      read_counter(0, PAL_CNT_FLIT_SENT, count_before);
+      reg_write(0, PAL_REG_COUNTERS + 12'(4 * PAL_CNT_FLIT_SENT), 32'hFFFF_FFFF);
+      flits = tx_flits[0];
+      cycles(20 + k);
+      read_counter(0, PAL_CNT_FLIT_SENT, value);
+      flits = tx_flits[0] - flits;
+      progress($sformatf(
+               "FLIT_SENT %0d before the clear, %0d after, %0d flits seen since",
+               count_before,
+               value,
+               flits
+               ));
+      if (value > flits + 1 || value + 1 < flits)
+        tb_fail($sformatf(
+                "A FLIT_SENT reads %0d after a clear, %0d flits were sent since", value, flits));
+      else cover_hit(CP_COUNTER_CLEAR_BUSY);
+      cycles(7);
+    end
+
+    // Accesses in the first cycle after a reset
+    reg_write(0, PAL_REG_WINDOW, 33);
+    reset_with_access(0, 20);
+    wait_both_active();
+    reg_write(0, PAL_REG_BE_MAX, 99);
+    reset_with_access(0, 20, 1, PAL_REG_BE_MAX, 77, 77);
+    reg_expect(0, PAL_REG_WINDOW, PAL_RST_WINDOW);
+    wait_both_active();
+    reg_write(0, PAL_REG_BE_MAX, PAL_RST_BE_MAX);
+    cycles(1000);
+    drain();
+  endtask
+
+  // Best-effort packets longer than BE_MAX
+  task automatic test_oversize();
+    int value;
+    int drops;
+    reg_write(0, PAL_REG_BE_MAX, 4);
+    sb[0].be_max = 4;
+    reg_write(1, PAL_REG_BE_MAX, 1);
+    sb[1].be_max = 1;
+    progress("BE_MAX 4 at A and 1 at B, best-effort packets of up to 10 cells");
+    load(0, 10, 4);
+    load(1, 10, 4);
+    for (int s = 0; s < SIDES; s++) begin
+      set_class_load(s, 6, 40, 10);
+      set_class_load(s, 7, 40, 10);
+    end
+    cycles(4000);
+    drain();
+    for (int s = 0; s < SIDES; s++) begin
+      read_counter(s, PAL_CNT_BE_DROP, drops);
+      read_counter(s, PAL_CNT_OVERSIZE, value);
+      progress($sformatf(
+               "%s OVERSIZE %0d, expected %0d, BE_DROP %0d",
+               side_name[s],
+               value,
+               sb[s].oversize_packets,
+               drops
+               ));
+      if (drops != 0)
+        tb_fail($sformatf(
+                "%s dropped %0d best-effort packets with an empty pool", side_name[s], drops));
+      if (value != sb[s].oversize_packets)
+        tb_fail($sformatf(
+                "%s OVERSIZE %0d, expected %0d", side_name[s], value, sb[s].oversize_packets));
+      if (sb[s].oversize_packets > 0) cover_hit(CP_OVERSIZE);
+      check_counters(s);
+    end
+  endtask
+
+  // Lossless beats without credit, with the link down so that the store fills
+  task automatic test_credit_err();
+    int value;
+    int taken;
+    bit [31:0] data;
+    longint last_beats;
+    reg_write(0, PAL_REG_CREDIT_CAP + 12'h0, 0);
+    load(0, 0);
+    load(1, 0);
+    cycles(20);
+    src_ignore_credit[0][0] = 1;
+    set_class_load(0, 0, 100, 8);
+    progress("class 0 sent without credit while the link is down");
+    last_beats = -1;
+    while (ingress_beats[0] != last_beats) begin
+      last_beats = ingress_beats[0];
+      cycles(200);
+    end
+    taken = uncredited_taken[0][0];
+    progress($sformatf(
+             "store full after %0d beats, %0d of them without credit; the next beat is held",
+             ingress_beats[0],
+             taken
+             ));
+    if (ingress_beats[0] != PAL_TX_CELLS)
+      tb_fail($sformatf(
+              "A took %0d cells before holding the ingress, the store has %0d",
+              ingress_beats[0],
+              PAL_TX_CELLS
+              ));
+    if (uncredited_wait[0] < 100) tb_fail("A's ingress is not holding the uncredited beat");
+    read_counter(0, PAL_CNT_CREDIT_ERR, value);
+    if (value != taken) tb_fail($sformatf("A CREDIT_ERR %0d, expected %0d", value, taken));
+    reg_read(0, PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_CREDIT_ERR_BIT])
+      tb_fail("A IRQ_STATUS.CREDIT_ERR clear after uncredited beats");
+
+    // The link drains the store and the held beat goes in
+    bring_up();
+    cycles(3000);
+    src_ignore_credit[0][0] = 0;
+    reg_write(0, PAL_REG_CREDIT_CAP + 12'h0, PAL_RST_CREDIT_CAP);
+    load(0, 30, 4);
+    load(1, 30, 4);
+    cycles(2000);
+    drain();
+    read_counter(0, PAL_CNT_CREDIT_ERR, value);
+    progress($sformatf("A CREDIT_ERR %0d, expected %0d", value, uncredited_taken[0][0]));
+    if (value != uncredited_taken[0][0])
+      tb_fail($sformatf("A CREDIT_ERR %0d, expected %0d", value, uncredited_taken[0][0]));
+    read_counter(1, PAL_CNT_CREDIT_ERR, value);
+    if (value != 0) tb_fail($sformatf("B CREDIT_ERR %0d, expected 0", value));
+    check_counters(0);
+    check_counters(1);
+  endtask
+
+  // Compare LOST_CELLS with the cells the model says each flush freed
+  task automatic check_lost(int s);
+    int value;
+    int want;
+    read_counter(s, PAL_CNT_LOST_CELLS, value);
+    want = lost_expected(s);
+    progress($sformatf("%s LOST_CELLS %0d, expected %0d", side_name[s], value, want));
+    if (value != want)
+      tb_fail($sformatf("%s LOST_CELLS %0d, expected %0d", side_name[s], value, want));
+    if (value > 0) cover_hit(CP_LOST_CELLS);
+  endtask
+
+  // Software re-init with unacked flits and packets half sent
+  task automatic test_lost_cells();
+    bit [31:0] data;
+    int aborts;
+    reg_write(0, PAL_REG_WINDOW, 24);
+    reg_write(1, PAL_REG_WINDOW, 8);
+    load(0, 0);
+    for (int c = 0; c < PAL_LOSSLESS; c++) set_class_load(0, c, 100, 24);
+    load(1, 20, 6);
+    cycles(2000);
+    progress("dropping every normal flit from B, so nothing of A is acked");
+    pick_mode[1]  = PICK_NORMAL;
+    pick_act[1]   = ACT_DROP;
+    pick_count[1] = -1;
+    cycles(300);
+    progress($sformatf(
+             "A has %0d unacked flits and holds %0d cells for them",
+             model[0].unacked(),
+             model[0].lost_now()
+             ));
+    aborts = sb[0].aborts;
+    sw_reinit(0);
+    cycles(40);
+    pick_mode[1] = PICK_NONE;
+    wait_both_active();
+    cycles(2000);
+    drain();
+    progress($sformatf("%0d abort beats at B", sb[0].aborts - aborts));
+    if (sb[0].aborts == aborts) tb_fail("B sent no abort beat for the packets cut by the flush");
+    check_lost(0);
+    check_lost(1);
+    reg_read(0, PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_LOST_BIT]) tb_fail("A IRQ_STATUS.LOST clear after the flush");
+    check_counters(0, 0, 1);
+  endtask
+
+  // Wait for a side to report FAILED; the model must agree or be one
+  // invisible retrain entry short of it
+  task automatic wait_failed(int s, int limit);
+    int state;
+    longint start;
+    start = cycle;
+    do begin
+      cycles(20);
+      link_state(s, state);
+    end while (state != PAL_LK_FAILED && cycle - start < limit);
+    progress($sformatf(
+             "%s in state %0d, model %s, %0d retrains without ack progress",
+             side_name[s],
+             state,
+             model[s].state.name(),
+             model[s].retrains_pending
+             ));
+    if (state != PAL_LK_FAILED) begin
+      tb_fail($sformatf("%s not FAILED after %0d cycles", side_name[s], limit));
+      return;
+    end
+    if (model[s].state != M_FAILED) begin
+      if (model[s].state == M_ACTIVE && model[s].retrains_pending == model[s].retrain_limit) begin
+        model[s].state = M_FAILED;
+        model[s].failed_by_count++;
+      end else
+        tb_fail($sformatf("%s FAILED where the model is in %s", side_name[s], model[s].state.name()
+                ));
+    end
+  endtask
+
+  // FAILED status, interrupt and its clear, then the re-init that leaves it
+  task automatic failed_irq_and_reinit(int s);
+    bit [31:0] data;
+    int state;
+    cycles(10);
+    if (irq[s] !== 1'b1)
+      tb_fail($sformatf("%s irq low in FAILED with the FAILED interrupt enabled", side_name[s]));
+    else cover_hit(CP_FAILED_IRQ);
+    reg_read(s, PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_FAILED_BIT])
+      tb_fail($sformatf("%s IRQ_STATUS.FAILED clear in FAILED", side_name[s]));
+    reg_write(s, PAL_REG_IRQ_STATUS, 1 << PAL_IRQ_FAILED_BIT);
+    reg_read(s, PAL_REG_IRQ_STATUS, data);
+    if (data[PAL_IRQ_FAILED_BIT])
+      tb_fail($sformatf("%s IRQ_STATUS.FAILED not cleared by a write of one", side_name[s]));
+    cycles(2);
+    if (irq[s] !== 1'b0) tb_fail($sformatf("%s irq high after FAILED was cleared", side_name[s]));
+    cycles(300);
+    link_state(s, state);
+    if (state != PAL_LK_FAILED)
+      tb_fail($sformatf("%s left FAILED without a re-init (state %0d)", side_name[s], state));
+    sw_reinit(s);
+    wait_both_active();
+    cover_hit(CP_FAILED_REINIT);
+  endtask
+
+  task automatic test_failed();
+    int value;
+    longint mark;
+
+    // Retrains without ack progress
+    reg_write(0, PAL_REG_IRQ_ENABLE, 1 << PAL_IRQ_FAILED_BIT);
+    reg_write(0, PAL_REG_RETRAIN_LIMIT, 2);
+    model[0].retrain_limit = 2;
+    reg_write(0, PAL_REG_REPLAY_TIMER, 100);
+    reg_write(0, PAL_REG_REPLAY_THRESH, 1);
+    reg_write(0, PAL_REG_WINDOW, 8);
+    load(0, 0);
+    for (int c = 0; c < PAL_LOSSLESS; c++) set_class_load(0, c, 60, 6);
+    load(1, 0);
+    cycles(1000);
+    if (irq[0] !== 1'b0) tb_fail("A irq high before FAILED");
+    progress("dropping every normal flit from B, so A retrains without ack progress");
+    pick_mode[1]  = PICK_NORMAL;
+    pick_act[1]   = ACT_DROP;
+    pick_count[1] = -1;
+    wait_failed(0, 20000);
+    pick_mode[1] = PICK_NONE;
+    reg_write(0, PAL_REG_RETRAIN_LIMIT, PAL_RST_RETRAIN_LIMIT);
+    model[0].retrain_limit = PAL_RST_RETRAIN_LIMIT;
+    reg_write(0, PAL_REG_REPLAY_TIMER, PAL_RST_REPLAY_TIMER);
+    reg_write(0, PAL_REG_REPLAY_THRESH, PAL_RST_REPLAY_THRESH);
+    reg_write(0, PAL_REG_WINDOW, PAL_RST_WINDOW);
+    read_counter(0, PAL_CNT_RETRAIN, value);
+    progress($sformatf("A RETRAIN counter %0d with RETRAIN_LIMIT 2", value));
+    if (value != 3)
+      tb_fail($sformatf("A entered RETRAIN %0d times before FAILED, expected 3", value));
+    cover_hit(CP_FAILED_COUNT);
+    failed_irq_and_reinit(0);
+    check_lost(0);
+    load(1, 30, 4);
+    cycles(1500);
+
+    // A retrain longer than RETRAIN_TIMEOUT
+    reg_write(0, PAL_REG_RETRAIN_TIMEOUT, 300);
+    model[0].retrain_timeout = 300;
+    retrain_by_software(0, 700, 0);
+    wait_failed(0, 2000);
+    if (model[0].failed_by_timeout == 0) tb_fail("the model saw no retrain time-out");
+    else cover_hit(CP_FAILED_TIMEOUT);
+    failed_irq_and_reinit(0);
+    reg_write(0, PAL_REG_RETRAIN_TIMEOUT, PAL_RST_RETRAIN_TIMEOUT);
+    model[0].retrain_timeout = PAL_RST_RETRAIN_TIMEOUT;
+
+    // Traffic resumes both ways
+    for (int c = 0; c < PAL_LOSSLESS; c++) set_class_load(0, c, 60, 6);
+    mark = egress_beats[0] + egress_beats[1];
+    cycles(2000);
+    progress($sformatf(
+             "%0d beats delivered after the re-init", egress_beats[0] + egress_beats[1] - mark));
+    if (egress_beats[1] == 0 || egress_beats[0] + egress_beats[1] == mark)
+      tb_fail("no traffic after the re-init");
+    drain();
+    check_lost(0);
+  endtask
+
+  // The bridges run from a random state before the first reset
+  task automatic test_random_init();
+    reset_values(0);
+    reset_values(1);
+    cover_hit(CP_RANDOM_INIT);
+    bring_up();
+    load(0, 50, 6);
+    load(1, 50, 6);
+    cycles(3000);
+    drain();
+    check_counters(0);
+    check_counters(1);
   endtask
 
   // Constrained-random mix
@@ -1596,29 +2385,29 @@ module tb;
       case (kind)
         0: burst_left[$urandom_range(1)] = 3;
         1: begin
-          pick_mode[0] = PICK_NORMAL;
-          pick_act[0] = ACT_TYPE;
+          pick_mode[0]  = PICK_NORMAL;
+          pick_act[0]   = ACT_TYPE;
           pick_count[0] = 2;
         end
         2: begin
-          pick_mode[1] = PICK_NORMAL;
-          pick_act[1] = ACT_ACK;
+          pick_mode[1]  = PICK_NORMAL;
+          pick_act[1]   = ACT_ACK;
           pick_count[1] = 2;
         end
         3: begin
-          pick_mode[0] = PICK_MIDCELL;
-          pick_act[0] = ACT_CLASS;
+          pick_mode[0]  = PICK_MIDCELL;
+          pick_act[0]   = ACT_CLASS;
           pick_count[0] = 2;
         end
         4: begin
-          pick_mode[0] = PICK_EOP_ROOM;
-          pick_act[0] = ACT_EOP;
+          pick_mode[0]  = PICK_EOP_ROOM;
+          pick_act[0]   = ACT_EOP;
           pick_count[0] = 2;
         end
         default: begin
-          pick_mode[1] = PICK_NORMAL;
-          pick_act[1] = ACT_CREDIT;
-          pick_arg2[1] = $urandom_range(7);
+          pick_mode[1]  = PICK_NORMAL;
+          pick_act[1]   = ACT_CREDIT;
+          pick_arg2[1]  = $urandom_range(7);
           pick_count[1] = 2;
         end
       endcase
@@ -1632,7 +2421,7 @@ module tb;
       cycles(1500);
       for (int s = 0; s < SIDES; s++) begin
         m_xoff[s] <= 0;
-        err_rate[s] = 0;
+        err_rate[s]  = 0;
         pick_mode[s] = PICK_NONE;
       end
       cycles(300);
@@ -1694,18 +2483,37 @@ module tb;
         beat_t idle;
         idle.valid = 0;
         idle.start = 0;
-        idle.data = 0;
+        idle.data  = 0;
         chan[s].push_back(idle);
       end
     end
     train_time = 200;
     $display("%s: start", test_name);
 
+    // Run from whatever state the bridges start in, then reset them
+    if (test_name == "random_init") begin
+      // The bound checkers hold no meaning before the first reset
+      $assertoff(0, side);
+      pre_reset = 1;
+      for (int s = 0; s < SIDES; s++) begin
+        rst_n[s] = 1;
+        reset_left[s] = 0;
+      end
+      progress("bridges running out of reset from their start state");
+      cycles(50);
+      for (int s = 0; s < SIDES; s++) reset_left[s] = 10;
+      while (rst_n[0] !== 1'b0 || rst_n[1] !== 1'b0) @(posedge clk);
+      cycles(1);
+      $asserton(0, side);
+      pre_reset = 0;
+    end
+
     // Reset both bridges, then bring the link up unless the test programs first
     while (reset_left[0] > 0 || reset_left[1] > 0) @(posedge clk);
     cycles(5);
     need_link = !(test_name inside {"credit_only_flit_lost", "nak_lost_wrap", "be_flood_min", "credit_beyond_alloc",
-                                    "window_full", "xoff_mid_cell", "init_xoff_hang"});
+                                    "window_full", "xoff_mid_cell", "init_xoff_hang", "regs", "credit_err",
+                                    "random_init"});
     if (need_link) bring_up();
 
     fork
@@ -1731,6 +2539,12 @@ module tb;
           "init_xoff_hang": test_init_xoff_hang();
           "retrain_one_way": test_retrain_one_way();
           "dup_class_mismatch": test_dup_class_mismatch();
+          "oversize": test_oversize();
+          "credit_err": test_credit_err();
+          "lost_cells": test_lost_cells();
+          "failed": test_failed();
+          "regs": test_regs();
+          "random_init": test_random_init();
           default: tb_fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1748,7 +2562,8 @@ module tb;
     cover_e need[$];
     case (test_name)
       "errors": need = '{CP_CRC_ERR, CP_SEQ_AHEAD, CP_REWIND};
-      "random": need = '{CP_CRC_ERR, CP_HDR_TYPE, CP_HDR_ACK, CP_HDR_CLASS, CP_HDR_EOP, CP_HDR_CREDIT};
+      "random":
+      need = '{CP_CRC_ERR, CP_HDR_TYPE, CP_HDR_ACK, CP_HDR_CLASS, CP_HDR_EOP, CP_HDR_CREDIT};
       "retrain": need = '{CP_RETRAIN};
       "reset_a", "reset_b": need = '{CP_PEER_FLUSH, CP_RESET_FIRST_CYCLE};
       "credit_only_flit_lost": need = '{CP_CREDIT_ONLY_LOST, CP_CREDIT_STARVED};
@@ -1763,9 +2578,18 @@ module tb;
       "init_xoff_hang": need = '{CP_PEER_FLUSH, CP_ABORT_BEAT};
       "retrain_one_way": need = '{CP_ONE_WAY_RETRAINS, CP_RETRAIN};
       "dup_class_mismatch": need = '{CP_LINK_LOSS, CP_DUP, CP_DUP_OTHER_CLASS};
+      "oversize": need = '{CP_OVERSIZE};
+      "credit_err": need = '{CP_CREDIT_ERR, CP_CREDIT_ERR_HELD};
+      "lost_cells": need = '{CP_LOST_CELLS, CP_LOST_OPEN_PACKET, CP_ABORT_BEAT, CP_PEER_FLUSH};
+      "failed": need = '{CP_FAILED_COUNT, CP_FAILED_TIMEOUT, CP_FAILED_IRQ, CP_FAILED_REINIT};
+      "regs":
+      need = '{CP_REG_FIRST_WRITE, CP_RESET_FIRST_CYCLE, CP_COUNTER_CLEAR_BUSY, CP_WINDOW_CLAMP};
+      "random_init": need = '{CP_RANDOM_INIT};
       default: ;
     endcase
-    foreach (need[i]) if (cover_hits[need[i]] == 0) tb_fail($sformatf("cover point %s never reached", need[i].name()));
+    foreach (need[i])
+    if (cover_hits[need[i]] == 0)
+      tb_fail($sformatf("cover point %s never reached", need[i].name()));
   endfunction
 
   task automatic finish_test();
@@ -1774,13 +2598,15 @@ module tb;
     string hits;
     require_covers();
     for (int s = 0; s < SIDES; s++) begin
-      $display("%s: %s sent %0d flits (%0d rewinds, %0d replayed, %0d with NAK); channel flipped %0d, picked %0d, rewrote %0d headers",
-               test_name, side_name[s], tx_flits[s], model[s].rewinds, model[s].replays, model[s].nak_flits_sent, flips[s],
-               picked[s], hdr_injected[s]);
-      $display("%s: %s received %0d accepted, %0d duplicate, %0d ahead, %0d CRC, %0d type, %0d header, %0d ignored, %0d cut, %0d NAKs used",
-               test_name, side_name[s], rx_results[s][RX_ACCEPT], rx_results[s][RX_DUP], rx_results[s][RX_AHEAD],
-               rx_results[s][RX_CRC], rx_results[s][RX_TYPE], rx_results[s][RX_HDR], rx_results[s][RX_IGNORED], cuts[s],
-               model[s].naks_rcvd);
+      $display(
+          "%s: %s sent %0d flits (%0d rewinds, %0d replayed, %0d with NAK); channel flipped %0d, picked %0d, rewrote %0d headers",
+          test_name, side_name[s], tx_flits[s], model[s].rewinds, model[s].replays,
+          model[s].nak_flits_sent, flips[s], picked[s], hdr_injected[s]);
+      $display(
+          "%s: %s received %0d accepted, %0d duplicate, %0d ahead, %0d CRC, %0d type, %0d header, %0d ignored, %0d cut, %0d NAKs used",
+          test_name, side_name[s], rx_results[s][RX_ACCEPT], rx_results[s][RX_DUP],
+          rx_results[s][RX_AHEAD], rx_results[s][RX_CRC], rx_results[s][RX_TYPE],
+          rx_results[s][RX_HDR], rx_results[s][RX_IGNORED], cuts[s], model[s].naks_rcvd);
     end
     $display("%s: %0d retrains by the PHY model", test_name, retrains);
     hits = "";
@@ -1792,8 +2618,8 @@ module tb;
     $display("%s: cover points reached:%s", test_name, hits);
     model_errors = model[0].errors + model[1].errors;
     sb_errors = sb[0].errors + sb[1].errors;
-    $display("%s: %0d testbench, %0d model and %0d scoreboard errors, %0d cycles", test_name, tb_errors, model_errors,
-             sb_errors, cycle);
+    $display("%s: %0d testbench, %0d model and %0d scoreboard errors, %0d cycles", test_name,
+             tb_errors, model_errors, sb_errors, cycle);
     if (tb_errors + model_errors + sb_errors == 0) begin
       $display("%s: PASS", test_name);
       $finish;
