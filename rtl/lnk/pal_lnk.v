@@ -168,6 +168,7 @@ module pal_lnk (
   reg  [       INIT_TIMER_W-1:0] init_timer;
   reg                            periodic_due;
   reg                            answer_due;
+  reg                            confirm_hold;
 
   // Retrain tracking
   reg                            retrain_pending;
@@ -326,6 +327,7 @@ module pal_lnk (
       lk_retrain_start <= 1'b0;
       lk_relink        <= 1'b0;
       lk_tx_en         <= 1'b0;
+      confirm_hold     <= 1'b0;
       evt_failed       <= 1'b0;
       evt_retrain      <= 1'b0;
       evt_peer_init    <= 1'b0;
@@ -339,10 +341,13 @@ module pal_lnk (
       evt_retrain <= go_retrain;
       evt_peer_init <= flush_now && !sw_reinit;
       init_entry <= enter_init;
-      // Keep data back until a due INIT_ACK has been requested, because the
-      // request only then wins the next flit boundary over data
+      // Keep data back at bring-up until the confirming INIT_ACK has been
+      // requested, because the request only then wins the next boundary.
+      // An answer given later in ACTIVE must not stop data, or a flit
+      // already committed would be dropped from the packer.
       lk_tx_en         <= (state_next == PAL_LK_ACTIVE) && phy_link_up && !flush_now &&
-          !rp_flush_busy && !retrain_wanted && !(go_active && !rc_init_active) && !answer_due;
+          !rp_flush_busy && !retrain_wanted && !(go_active && !rc_init_active) && !confirm_hold;
+      confirm_hold <= (go_active && !rc_init_active) || (confirm_hold && answer_due);
 
       if (enter_init) begin
         own_tag    <= own_tag + 1'b1;
