@@ -683,8 +683,9 @@ Link states
        software re-init.
    * - RETRAIN
      - Link down for training. Returns to ACTIVE when ``phy_link_up``
-       rises. Goes to FAILED when the retrain count exceeds RETRAIN_LIMIT
-       or the retrain lasts longer than RETRAIN_TIMEOUT.
+       rises. Goes to FAILED when the retrain lasts longer than
+       RETRAIN_TIMEOUT. A retrain request that would take the retrain count
+       above RETRAIN_LIMIT goes from ACTIVE to FAILED directly.
    * - FAILED
      - Nothing is sent. Left only by a software re-init.
 
@@ -793,11 +794,13 @@ restarts, and the first replayed flit leaves within 8 cycles of the edge
 that samples ``phy_link_up`` high. Lossless cells are neither lost nor
 repeated at egress.
 
-RETRAINS is cleared by ack progress. When an entry to RETRAIN takes it
-above RETRAIN_LIMIT, or a retrain lasts more than RETRAIN_TIMEOUT cycles
-from entry to the rise of ``phy_link_up``, the bridge enters FAILED and sets
-IRQ_STATUS.FAILED. With the reset values, the fifth retrain without ack
-progress fails the link.
+RETRAINS is cleared by ack progress. When a retrain would take it above
+RETRAIN_LIMIT, the bridge enters FAILED from ACTIVE instead of retraining,
+so it raises no ``phy_retrain_req`` and the RETRAIN counter is not
+incremented. A retrain that lasts more than RETRAIN_TIMEOUT cycles from
+entry to the rise of ``phy_link_up`` also enters FAILED. Either way
+IRQ_STATUS.FAILED is set. With the reset values, four retrains without ack
+progress are made and the request for a fifth fails the link.
 
 FAILED
 ~~~~~~

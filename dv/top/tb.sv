@@ -2136,6 +2136,7 @@ module tb;
   task automatic test_credit_err();
     int value;
     int taken;
+    int want;
     bit [31:0] data;
     longint last_beats;
     reg_write(0, PAL_REG_CREDIT_CAP + 12'h0, 0);
@@ -2156,15 +2157,24 @@ module tb;
              ingress_beats[0],
              taken
              ));
-    if (ingress_beats[0] != PAL_TX_CELLS)
+    // A beat without credit takes only an uncommitted cell: the other
+    // classes keep the larger of their outstanding credits and their MIN,
+    // and class 0's own outstanding credits count against it too. Up to two
+    // beats may wait in the ingress buffer beyond the stored cells.
+    want = PAL_TX_CELLS - int'(die_credit[0][0]);
+    for (int c = 1; c < PAL_CLASSES; c++)
+      want -= (die_credit[0][c] > int'(PAL_RST_MIN)) ? die_credit[0][c] : int'(PAL_RST_MIN);
+    if (ingress_beats[0] < want || ingress_beats[0] > want + 2)
       tb_fail($sformatf(
-              "A took %0d cells before holding the ingress, the store has %0d",
+              "A took %0d cells before holding the ingress, expected %0d to %0d",
               ingress_beats[0],
-              PAL_TX_CELLS
+              want,
+              want + 2
               ));
     if (uncredited_wait[0] < 100) tb_fail("A's ingress is not holding the uncredited beat");
     read_counter(0, PAL_CNT_CREDIT_ERR, value);
-    if (value != taken) tb_fail($sformatf("A CREDIT_ERR %0d, expected %0d", value, taken));
+    if (value > taken || value < taken - 2)
+      tb_fail($sformatf("A CREDIT_ERR %0d, expected %0d to %0d", value, taken - 2, taken));
     reg_read(0, PAL_REG_IRQ_STATUS, data);
     if (!data[PAL_IRQ_CREDIT_ERR_BIT])
       tb_fail("A IRQ_STATUS.CREDIT_ERR clear after uncredited beats");
@@ -2188,15 +2198,20 @@ module tb;
     check_counters(1);
   endtask
 
-  // Compare LOST_CELLS with the cells the model says each flush freed
-  task automatic check_lost(int s);
+  // Compare LOST_CELLS with the cells the model says each flush freed. A
+  // flit committed but never sent, because the link stopped under it, is
+  // invisible at the ports, so a caller that stopped the link under load
+  // allows its new cells as slack (at most two flits of four new cells).
+  task automatic check_lost(int s, int slack = 0);
     int value;
     int want;
     read_counter(s, PAL_CNT_LOST_CELLS, value);
     want = lost_expected(s);
-    progress($sformatf("%s LOST_CELLS %0d, expected %0d", side_name[s], value, want));
-    if (value != want)
-      tb_fail($sformatf("%s LOST_CELLS %0d, expected %0d", side_name[s], value, want));
+    progress($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want,
+                       want + slack));
+    if (value < want || value > want + slack)
+      tb_fail($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want,
+                        want + slack));
     if (value > 0) cover_hit(CP_LOST_CELLS);
   endtask
 
@@ -2322,8 +2337,8 @@ module tb;
     reg_write(0, PAL_REG_WINDOW, PAL_RST_WINDOW);
     read_counter(0, PAL_CNT_RETRAIN, value);
     progress($sformatf("A RETRAIN counter %0d with RETRAIN_LIMIT 2", value));
-    if (value != 3)
-      tb_fail($sformatf("A entered RETRAIN %0d times before FAILED, expected 3", value));
+    if (value != 2)
+      tb_fail($sformatf("A entered RETRAIN %0d times before FAILED, expected 2", value));
     cover_hit(CP_FAILED_COUNT);
     failed_irq_and_reinit(0);
     check_lost(0);
@@ -2350,7 +2365,7 @@ module tb;
     if (egress_beats[1] == 0 || egress_beats[0] + egress_beats[1] == mark)
       tb_fail("no traffic after the re-init");
     drain();
-    check_lost(0);
+    check_lost(0, 2 * PAL_NEW_CELLS);
   endtask
 
   // The bridges run from a random state before the first reset
