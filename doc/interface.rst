@@ -583,11 +583,11 @@ Credit-field rotation
 
 Entry 0 walks classes 0, 1, ... 7 in strict round robin, one step per
 data or normal control flit, starting at class 0 after reset and after
-every flush. Entry 1 carries the class whose total changed longest ago
-without being sent in either entry. When no total is pending, the class
-of entry 1 is free. When both entries name one class they carry the same
-total. Every total therefore goes out at least once in every eight normal
-flits.
+every flush. Entry 1 carries, among the classes other than entry 0's, the
+class whose total changed longest ago without being sent in either entry,
+and when none is pending, the class after entry 0's in the round robin.
+The two entries therefore never name one class, and every total goes out
+at least once in every eight normal flits.
 
 Coalescing and refresh
 ~~~~~~~~~~~~~~~~~~~~~~

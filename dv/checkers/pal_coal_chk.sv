@@ -82,17 +82,23 @@ module pal_coal_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lk_flush |=> co_cred0[14:12] == 3'd0);
 
   // Entry 1 is the oldest pending class, or the next in the rotation
+  // Pending classes that entry 1 may carry: every one but entry 0's
+  wire [7:0] others = pending & ~(8'd1 << co_cred0[14:12]);
+
   a_entry1_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |pending |-> pending[co_cred1[14:12]] &&
-      (pending & {older[56+co_cred1[14:12]], older[48+co_cred1[14:12]],
-                  older[40+co_cred1[14:12]], older[32+co_cred1[14:12]],
-                  older[24+co_cred1[14:12]], older[16+co_cred1[14:12]],
-                  older[8+co_cred1[14:12]], older[co_cred1[14:12]]}) == 8'd0);
+      |others |-> others[co_cred1[14:12]] &&
+      (others & {older[56+co_cred1[14:12]], older[48+co_cred1[14:12]],
+                 older[40+co_cred1[14:12]], older[32+co_cred1[14:12]],
+                 older[24+co_cred1[14:12]], older[16+co_cred1[14:12]],
+                 older[8+co_cred1[14:12]], older[co_cred1[14:12]]}) == 8'd0);
 
   a_entry1_rotate :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending == 8'd0 |-> co_cred1[14:12] == co_cred0[14:12] + 3'd1);
+      others == 8'd0 |-> co_cred1[14:12] == co_cred0[14:12] + 3'd1);
+
+  a_entry1_other :
+  assert property (@(posedge clk) disable iff (!rst_n) co_cred1[14:12] != co_cred0[14:12]);
 
   // Entries carry the current totals
   a_entry_totals :

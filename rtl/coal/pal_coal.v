@@ -101,6 +101,7 @@ module pal_coal (
   reg     [         NC-1:0] newly;
   reg     [      NC*NC-1:0] older_next;
   reg     [         NC-1:0] oldest;
+  reg     [         NC-1:0] candidate;
   wire    [PAL_CLASS_W-1:0] oldest_class;
   wire                      oldest_found;
   wire    [PAL_CLASS_W-1:0] rotate_next;
@@ -181,11 +182,15 @@ module pal_coal (
     end
   end
 
+  // Pick the oldest pending class other than the one entry 0 carries
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
-      oldest[c] = pending_next[c];
+      candidate[c] = pending_next[c] && (c[PAL_CLASS_W-1:0] != rotate_next);
+    end
+    for (c = 0; c < NC; c = c + 1) begin
+      oldest[c] = candidate[c];
       for (j = 0; j < NC; j = j + 1) begin
-        if (pending_next[j] && older_next[j*NC+c]) oldest[c] = 1'b0;
+        if (candidate[j] && older_next[j*NC+c]) oldest[c] = 1'b0;
       end
     end
   end

@@ -32,6 +32,7 @@ localparam PAL_RX_CELLS = 1024;
 localparam PAL_RX_CELL_W = 10;
 localparam PAL_RX_BANKS = 4;
 localparam PAL_RX_BANK_W = 2;
+localparam PAL_RX_RD_LAT = 3;
 
 // Per-class head cache
 localparam PAL_HEAD_CACHE = 8;

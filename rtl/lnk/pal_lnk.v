@@ -299,7 +299,7 @@ module pal_lnk (
           if (link_seen_down && phy_link_up && !phy_retrain_req && !phy_retrain_ack) begin
             state_next = PAL_LK_ACTIVE;
             relink_now = 1'b1;
-          end else if (retrain_timer == cfg_retrain_timeout) begin
+          end else if (retrain_timer >= cfg_retrain_timeout) begin
             state_next = PAL_LK_FAILED;
             go_failed  = 1'b1;
           end

@@ -87,10 +87,10 @@ module pal_rxbuf_egress (
   reg                                     back_eop;
 
   // Tags matching the store read latency
-  reg     [            PAL_TX_RD_LAT-1:0] tag_valid;
-  reg     [            PAL_TX_RD_LAT-1:0] tag_abort;
-  reg     [            PAL_TX_RD_LAT-1:0] tag_eop;
-  reg     [PAL_TX_RD_LAT*PAL_CLASS_W-1:0] tag_class;
+  reg     [            PAL_RX_RD_LAT-1:0] tag_valid;
+  reg     [            PAL_RX_RD_LAT-1:0] tag_abort;
+  reg     [            PAL_RX_RD_LAT-1:0] tag_eop;
+  reg     [PAL_RX_RD_LAT*PAL_CLASS_W-1:0] tag_class;
 
   // Release
   reg                                     rel_valid;
@@ -360,15 +360,15 @@ module pal_rxbuf_egress (
   // Follow the store's read latency
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_valid <= {PAL_TX_RD_LAT{1'b0}};
-      tag_abort <= {PAL_TX_RD_LAT{1'b0}};
-      tag_eop   <= {PAL_TX_RD_LAT{1'b0}};
-      tag_class <= {(PAL_TX_RD_LAT * PAL_CLASS_W) {1'b0}};
+      tag_valid <= {PAL_RX_RD_LAT{1'b0}};
+      tag_abort <= {PAL_RX_RD_LAT{1'b0}};
+      tag_eop   <= {PAL_RX_RD_LAT{1'b0}};
+      tag_class <= {(PAL_RX_RD_LAT * PAL_CLASS_W) {1'b0}};
     end else begin
-      tag_valid <= {tag_valid[PAL_TX_RD_LAT-2:0], req_take};
-      tag_abort <= {tag_abort[PAL_TX_RD_LAT-2:0], req_abort};
-      tag_eop   <= {tag_eop[PAL_TX_RD_LAT-2:0], req_eop};
-      tag_class <= {tag_class[(PAL_TX_RD_LAT-1)*PAL_CLASS_W-1:0], req_class};
+      tag_valid <= {tag_valid[PAL_RX_RD_LAT-2:0], req_take};
+      tag_abort <= {tag_abort[PAL_RX_RD_LAT-2:0], req_abort};
+      tag_eop   <= {tag_eop[PAL_RX_RD_LAT-2:0], req_eop};
+      tag_class <= {tag_class[(PAL_RX_RD_LAT-1)*PAL_CLASS_W-1:0], req_class};
     end
   end
 
@@ -393,12 +393,12 @@ module pal_rxbuf_egress (
   assign rb_release_class = rel_class;
 
   // Beat from the store
-  assign beat_valid = tag_valid[PAL_TX_RD_LAT-1];
+  assign beat_valid = tag_valid[PAL_RX_RD_LAT-1];
   assign beat_data = {
-    tag_abort[PAL_TX_RD_LAT-1],
-    tag_eop[PAL_TX_RD_LAT-1],
-    tag_class[(PAL_TX_RD_LAT-1)*PAL_CLASS_W+:PAL_CLASS_W],
-    tag_abort[PAL_TX_RD_LAT-1] ? {PAL_CELL_BITS{1'b0}} : rd_data
+    tag_abort[PAL_RX_RD_LAT-1],
+    tag_eop[PAL_RX_RD_LAT-1],
+    tag_class[(PAL_RX_RD_LAT-1)*PAL_CLASS_W+:PAL_CLASS_W],
+    tag_abort[PAL_RX_RD_LAT-1] ? {PAL_CELL_BITS{1'b0}} : rd_data
   };
 
   // Present the beat at once while the output FIFO is empty, and keep it in

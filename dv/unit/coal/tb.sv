@@ -138,8 +138,9 @@ module tb;
     return {1'b1, c[2:0], m_total[c][11:0]};
   endfunction
 
+  // Entry 1 is the oldest pending class other than entry 0's
   function automatic logic [15:0] want_cred1();
-    if (m_age.size() != 0) return entry(m_age[0]);
+    foreach (m_age[i]) if (m_age[i] != m_rotate) return entry(m_age[i]);
     return entry((m_rotate + 1) % CLASSES);
   endfunction
 
