@@ -1,9 +1,6 @@
-# Synthesis of one top with the team's synthesis tool
-#
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS DONT_USE LIBERTY...
-# Liberty files are read in the order given, standard cells first and macros
-# last, since the first file sets the time unit.
+# Synthesis of one top
 
+# Arguments
 if {[llength $argv] < 7} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS DONT_USE LIBERTY..."
   exit 2
@@ -45,7 +42,8 @@ if {[lsearch -exact $includes rtl/include] < 0} {
 }
 puts "synth: $top from $file_list, [llength $sources] files"
 
-# Read cells and macros
+# Read cells and macros. The first Liberty file sets the time unit, so the
+# standard cells must come before the macros.
 foreach lib $liberty_files {
   read_liberty $lib
 }
