@@ -3,6 +3,11 @@
 include tools/tools.mk
 
 BUILD ?= build
+
+include tools/synth.mk
+include tools/pnr.mk
+include syn/syn.mk
+include syn/pnr.mk
 TOP ?= pal_bridge
 FILES ?= rtl/pal_bridge.f
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v

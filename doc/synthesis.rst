@@ -1,0 +1,369 @@
+Synthesis and layout
+====================
+
+The bridge is synthesized for ASAP7 at the slow corner (RVT cells, SS NLDM
+libraries) with one clock of 2.5 ns. The cell stores, link tables and
+descriptor rings are mapped by the RAM wrappers to the kit's
+``fakeram7_256x256`` and ``fakeregfile_128x64`` macros, which are kept as
+black boxes with their own Liberty timing. The tool flow itself (which
+program runs each step, with its options) is in ``tools/``; this page covers
+what you run and what you get.
+
+Running synthesis
+-----------------
+
+``FLOW_HOME`` must point to OpenROAD-flow-scripts, whose ASAP7 platform holds
+the Liberty and LEF files. Then run:
+
+.. code-block:: sh
+
+   make synth              # the full design, top pal_bridge
+   make synth-pack         # one unit alone (adm, pack, rpl, rxchk, coal, rxbuf, lnk)
+   make synth-units        # every unit alone, then a count of failures
+
+Each run writes to ``build/syn/<top>/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``<top>.v``
+     - Gate netlist, with registers in the polarity of the RTL
+   * - ``summary.txt``
+     - The figures below, and PASS or FAIL
+   * - ``paths.txt``
+     - The ten worst setup paths
+   * - ``unit_slack.txt``, ``unit_paths.txt``
+     - Worst setup slack and its path for each top-level instance
+   * - ``results.txt``, ``area.txt``, ``cells.txt``
+     - Cell count, registers, area and cell usage
+   * - ``macros.txt``
+     - Macro count by kind
+   * - ``estimate.txt``
+     - The latest paths with the layout estimate
+   * - ``stages/``
+     - Intermediate netlists that guide the equivalence check
+
+The summary prints the worst slack, the total negative slack, the cell count,
+the area and the macro count. It fails when a report is missing or cannot be
+parsed, when the macro count differs from the expected one, or when the worst
+slack is negative.
+
+Two slack figures are printed. The worst slack is timed with the synthesis
+estimate of the layout (wire loads, clock tree and the buffers that layout
+adds on wide fan-outs), and it is the one that passes or fails the run. The
+path reports are timed with an ideal clock and with no buffers on wide
+fan-outs, so their slack is lower. They are printed to show which paths are
+closest, and they are not the sign-off figure, which comes from layout.
+
+Note that when one path misses the clock by far, synthesis stops optimising
+the rest of the design for the clock, and every other figure of that run is
+then pessimistic. Mend the worst path first.
+
+Expected macros
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - ``fakeram7_256x256``
+     - ``fakeregfile_128x64``
+   * - ``pal_bridge``
+     - 24
+     - 9
+   * - ``pal_adm``
+     - 16
+     - 4
+   * - ``pal_rxbuf``
+     - 8
+     - 2
+   * - ``pal_rpl``
+     - 0
+     - 3
+
+The transmit store has 8 banks of two 256 x 256 macros and the receive store
+has 4. The 2,048-entry and 1,024-entry link tables pack four 12-bit entries in
+each 64-bit register-file row (4 and 2 macros). The descriptor ring takes two
+register files side by side and the walk ring one.
+
+Constraints
+-----------
+
+The constraints are in ``syn/pal_bridge.sdc``. They hold for the full design
+and for each unit alone, because they name only ``clk``, ``rst_n`` and the
+lists of inputs and outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk``
+     - 2,500 ps
+     - 400 MHz, shared with the PHY parallel interface
+   * - Setup uncertainty
+     - 50 ps
+     - Clock jitter
+   * - Hold uncertainty
+     - 10 ps
+     - Clock jitter at the fast corner
+   * - Input and output delay, maximum
+     - 500 ps
+     - A fifth of the period is left to the logic outside the port
+   * - Input and output delay, minimum
+     - 50 ps
+     - Earliest change after the clock edge, for hold
+   * - Driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - A typical driver on the die
+   * - Output load
+     - 4 fF
+     - A few gate inputs and a short wire
+   * - False path from ``rst_n``
+     - All paths
+     - The reset is asynchronous and its release is synchronized to ``clk``
+       before the port. Before placement its net is one unbuffered tree, so
+       only data pins are timed.
+
+The times are in picoseconds and the loads in femtofarads, the units of the
+ASAP7 Liberty files. Every input except ``clk`` and ``rst_n`` and every output
+has both a minimum and a maximum delay.
+
+A unit synthesized alone sees the same 500 ps input delay on every port.
+Every signal between units leaves a flip-flop, so inside the full design such
+a port arrives far earlier, and the figures of a unit alone are pessimistic
+for paths that start at its inputs.
+
+Layout
+------
+
+``make pnr`` takes each unit through synthesis, placement, clock tree, routing
+and the final reports of OpenROAD-flow-scripts, then checks the result and
+proves the routed netlist equal to the RTL.
+
+.. code-block:: sh
+
+   make pnr                # every unit, then a count of failures
+   make pnr-coal           # one unit
+
+The full design has about 137,000 cells, past the 40,000 at which the
+requirements allow a smaller layout, so the layout runs unit by unit from one
+configuration (``syn/config.mk``) and the same constraints. ``adm`` and
+``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
+shared parameter file, so they are laid out at full size. A unit's layout is
+in ``build/syn/pnr/pal_<unit>/``, with ``check.txt`` and the equivalence run in
+``eqc/``.
+
+The configuration reads the two macro LEF and Liberty files, signs off at the
+slow (WC) and fast (BC) corners, keeps a 2 um halo round each macro and allows
+the macros' empty GDS cells. ``syn/macro_place.tcl`` places the register
+files in one row along the top of the core, a channel apart, with each pin
+edge between two M5 power stripes. Left to the macro placer, the four link
+table register files of ``adm`` were grouped with their pin edges facing and
+one edge under a stripe, and routing ended with about 700 DRC violations.
+A core too narrow for the row (``rpl``) leaves them to the placer. Hold is
+repaired with a 20 ps margin, because without it a cell-store macro data pin
+of ``rxbuf`` ended 3.5 ps short at the fast corner.
+
+The check fails unless every net is routed, the
+router reports no DRC violation or antenna violation, and setup and hold
+slack are not negative at either corner.
+
+Results
+-------
+
+The figures below are the last measurement of each target on the RTL in this
+tree. Slack is in ps and area in um2. Synthesis slack is the gated figure,
+with the layout estimate. Layout slack is the worst over the WC and BC
+corners after routing.
+
+Synthesis, full design (``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Worst slack
+     - 2
+   * - Worst path slack before buffering
+     - -287.6
+   * - Total negative slack before buffering
+     - -18,390
+   * - Cells
+     - 136,330
+   * - Registers
+     - 23,846
+   * - Cell area
+     - 87,829.7
+   * - Macros
+     - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
+   * - Result
+     - PASS
+
+The worst path of the full design runs from the ingress skid buffer into the
+free-pool update of the admission accounting (``u_adm.u_acct``), 47 cells deep.
+It meets the clock by the estimate with almost nothing to spare.
+
+Synthesis of each unit alone (``make synth-units``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack
+     - Path slack before buffering
+     - Cells
+     - Area
+     - Macros
+     - Result
+   * - adm
+     - 18
+     - -261.5
+     - 45,715
+     - 51,235.0
+     - 20
+     - PASS
+   * - pack
+     - 427
+     - 456.2
+     - 17,663
+     - 2,654.8
+     - 0
+     - PASS
+   * - rpl
+     - 35
+     - -128.6
+     - 1,134
+     - 1,000.8
+     - 3
+     - PASS
+   * - rxchk
+     - 556
+     - 696.2
+     - 18,175
+     - 2,719.9
+     - 0
+     - PASS
+   * - coal
+     - 59
+     - -103.2
+     - 3,098
+     - 473.0
+     - 0
+     - PASS
+   * - rxbuf
+     - 45
+     - -120.8
+     - 42,303
+     - 28,956.6
+     - 10
+     - PASS
+   * - lnk
+     - 447
+     - 317.3
+     - 5,993
+     - 930.7
+     - 0
+     - PASS
+
+Layout of each unit (``make pnr``, about 9 minutes on 8 cores). Cells are
+the standard cells after layout, buffers and tap cells included. Every routed
+netlist was proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Die area
+     - Setup slack
+     - Hold slack
+     - Nets routed
+     - DRC
+     - Equivalence
+     - Result
+   * - adm
+     - 81,287
+     - 20
+     - 132,687
+     - 250.7
+     - 16.4
+     - 74,376 of 74,376
+     - 0
+     - Equal
+     - PASS
+   * - pack
+     - 27,810
+     - 0
+     - 7,305
+     - 720.5
+     - 24.6
+     - 30,661 of 30,661
+     - 0
+     - Equal
+     - PASS
+   * - rpl
+     - 3,230
+     - 3
+     - 2,964
+     - 235.0
+     - 18.6
+     - 2,898 of 2,898
+     - 0
+     - Equal
+     - PASS
+   * - rxchk
+     - 27,113
+     - 0
+     - 7,475
+     - 914.1
+     - 20.9
+     - 29,594 of 29,594
+     - 0
+     - Equal
+     - PASS
+   * - coal
+     - 4,228
+     - 0
+     - 1,474
+     - 642.9
+     - 25.6
+     - 4,281 of 4,281
+     - 0
+     - Equal
+     - PASS
+   * - rxbuf
+     - 81,680
+     - 10
+     - 75,423
+     - 653.3
+     - 0.1
+     - 77,450 of 77,450
+     - 0
+     - Equal
+     - PASS
+   * - lnk
+     - 7,731
+     - 0
+     - 2,729
+     - 738.2
+     - 27.8
+     - 7,411 of 7,411
+     - 0
+     - Equal
+     - PASS
+
+The hold slack of ``rxbuf`` (0.1 ps, at a cell-store macro data pin at the
+fast corner) is the smallest margin of the layout.
+
+What was not run: a layout of the full design in one piece, a layout at
+reduced size, an equivalence check of the full synthesized netlist, DRC and
+LVS outside the router, and a gate-level simulation of the synthesized
+netlist.

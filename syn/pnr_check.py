@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Sign-off checks on a routed unit"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+
+def load(path):
+    if not path.is_file():
+        raise FileNotFoundError(f"missing {path}")
+    return json.loads(path.read_text())
+
+
+def metric(data, key, source):
+    if key not in data:
+        raise KeyError(f"no {key} in {source}")
+    return data[key]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--top", required=True)
+    args = parser.parse_args()
+
+    logs = args.dir / "logs" / "asap7" / args.top / "base"
+    reports = args.dir / "reports" / "asap7" / args.top / "base"
+    results = args.dir / "results" / "asap7" / args.top / "base"
+    print(f"check: {args.top} in {args.dir}")
+
+    try:
+        finish = load(logs / "6_report.json")
+        route = load(logs / "5_2_route.json")
+        figures = {
+            "cells": metric(finish, "finish__design__instance__count__stdcell", "6_report"),
+            "area": metric(finish, "finish__design__instance__area__stdcell", "6_report"),
+            "macros": metric(finish, "finish__design__instance__count__macros", "6_report"),
+            "die_area": metric(finish, "finish__design__die__area", "6_report"),
+            "setup_ws": metric(finish, "finish__timing__setup__ws", "6_report"),
+            "setup_tns": metric(finish, "finish__timing__setup__tns", "6_report"),
+            "hold_ws": metric(finish, "finish__timing__hold__ws", "6_report"),
+            "hold_tns": metric(finish, "finish__timing__hold__tns", "6_report"),
+            "nets": metric(finish, "finish__design__nets", "6_report"),
+            "routed": metric(route, "detailedroute__route__net", "5_2_route")
+            + metric(route, "detailedroute__route__net__special", "5_2_route"),
+            "drc": metric(route, "detailedroute__route__drc_errors", "5_2_route"),
+            "antenna": metric(route, "detailedroute__antenna__violating__nets", "5_2_route"),
+        }
+        drc_report = reports / "5_route_drc.rpt"
+        if not drc_report.is_file():
+            raise FileNotFoundError(f"missing {drc_report}")
+        for name in ("6_final.v", "6_final.gds", "6_final.def"):
+            if not (results / name).is_file():
+                raise FileNotFoundError(f"missing {results / name}")
+    except (FileNotFoundError, KeyError, ValueError) as error:
+        print(f"FAIL {args.top}: {error}")
+        return 1
+
+    print(f"standard cells     {figures['cells']:10d}")
+    print(f"cell area          {figures['area']:10.1f} um2")
+    print(f"macros             {figures['macros']:10d}")
+    print(f"die area           {figures['die_area']:10.1f} um2")
+    print(f"setup slack        {figures['setup_ws']:10.1f} ps (WC and BC)")
+    print(f"setup TNS          {figures['setup_tns']:10.1f} ps")
+    print(f"hold slack         {figures['hold_ws']:10.1f} ps (WC and BC)")
+    print(f"hold TNS           {figures['hold_tns']:10.1f} ps")
+    print(f"nets routed        {figures['routed']:10d} of {figures['nets']}")
+    print(f"router DRC errors  {figures['drc']:10d}")
+    print(f"antenna nets       {figures['antenna']:10d}")
+
+    failures = []
+    if figures["setup_ws"] < 0:
+        failures.append(f"setup slack {figures['setup_ws']:.1f} ps")
+    if figures["hold_ws"] < 0:
+        failures.append(f"hold slack {figures['hold_ws']:.1f} ps")
+    if figures["routed"] < figures["nets"]:
+        failures.append(f"{figures['nets'] - figures['routed']} nets not routed")
+    if figures["drc"] != 0:
+        failures.append(f"{figures['drc']} router DRC errors")
+    if drc_report.stat().st_size != 0:
+        failures.append(f"{drc_report} is not empty")
+    if figures["antenna"] != 0:
+        failures.append(f"{figures['antenna']} nets with antenna violations")
+
+    for failure in failures:
+        print(f"FAIL {args.top}: {failure}")
+    if failures:
+        return 1
+    print(f"PASS {args.top}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
