@@ -20,3 +20,7 @@ ELAB_FINDINGS := latch|LINT-00|multiple conflicting drivers|no driver|logic loop
 
 # Versions for the log
 tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) --version; $(EQC) --version
+
+# Extra simulator options of one test, as sim_flags_<test>: the bridges of
+# random_init start from a random register and memory state
+sim_flags_random_init := --two-state=random:7 --two-state-module pal_bridge
