@@ -65,7 +65,7 @@ $(BUILD)/test/%.result:
 	if [ $$kind = unit ]; then list=dv/unit/$$name/files.f; plus=; \
 	else list=dv/top/files.f; plus=+test=$$name; fi; \
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
-	elif $(call sim_run,$$list,tb,$$seed) $$plus > $(BUILD)/test/$*.log 2>&1; then \
+	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/test/$*.log 2>&1; then \
 	  echo "PASS $$kind $$name seed $$seed" > $@; \
 	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/test/$*.log)" > $@; fi; \
 	cat $@
@@ -74,7 +74,7 @@ $(BUILD)/test/%.result:
 top-%:
 	@for s in $(call seeds_of,$*); do \
 	  echo "top $* seed $$s"; \
-	  $(call sim_run,dv/top/files.f,tb,$$s) +test=$* || exit 1; \
+	  $(call sim_run,dv/top/files.f,tb,$$s) +test=$* $(sim_flags_$*) || exit 1; \
 	done
 
 # One unit test, output to the terminal

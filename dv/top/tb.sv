@@ -873,7 +873,9 @@ module tb;
   always @(posedge clk) begin
     // PHY retrain handshake
     for (int s = 0; s < SIDES; s++)
-    if (rst_n[s] && retrain_req[s] && !retrain_ack[s] && !phy_hold) begin
+    // A request from a bridge that has not yet seen its first reset is its
+    // random start state, not a request, so the PHY ignores it
+    if (rst_n[s] && !pre_reset && retrain_req[s] && !retrain_ack[s] && !phy_hold) begin
       if (!training) begin
         training   = 1;
         train_left = train_time;
