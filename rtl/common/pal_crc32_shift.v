@@ -9,25 +9,28 @@ module pal_crc32_shift #(
 
   `include "pal_flit.vh"
 
+  localparam CRC_W = 32;
+  localparam BIT_INDEX_W = 5;
+
   // Build the mask of output bit j over the register after BYTES zero bytes
-  function [31:0] shift_mask;
-    input [4:0] bit_j;
+  function [CRC_W-1:0] shift_mask;
+    input [BIT_INDEX_W-1:0] bit_j;
     integer k;
-    reg [31:0] state;
+    reg [CRC_W-1:0] state;
     begin
-      shift_mask = 32'd0;
+      shift_mask = {CRC_W{1'b0}};
       state = PAL_CRC_POLY;
       for (k = 8 * BYTES - 1; k >= 0; k = k - 1) begin
-        if (k < 32) shift_mask[k] = state[bit_j];
-        state = (state >> 1) ^ (state[0] ? PAL_CRC_POLY : 32'd0);
+        if (k < CRC_W) shift_mask[k] = state[bit_j];
+        state = (state >> 1) ^ (state[0] ? PAL_CRC_POLY : {CRC_W{1'b0}});
       end
     end
   endfunction
 
   genvar j;
   generate
-    for (j = 0; j < 32; j = j + 1) begin : g_bit
-      localparam [31:0] MASK = shift_mask(j);
+    for (j = 0; j < CRC_W; j = j + 1) begin : g_bit
+      localparam [CRC_W-1:0] MASK = shift_mask(j);
       assign crc_out[j] = ^(MASK & crc_in);
     end
   endgenerate

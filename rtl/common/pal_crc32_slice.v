@@ -10,27 +10,30 @@ module pal_crc32_slice #(
 
   `include "pal_flit.vh"
 
+  localparam CRC_W = 32;
+  localparam BIT_INDEX_W = 5;
+
   // Build the mask of output bit j over the bit stream. The register contribution
   // reuses the first 32 stream columns, so BYTES must be at least 4.
   function [8*BYTES-1:0] crc_mask;
-    input [4:0] bit_j;
+    input [BIT_INDEX_W-1:0] bit_j;
     integer k;
-    reg [31:0] state;
+    reg [CRC_W-1:0] state;
     begin
       crc_mask = {8 * BYTES{1'b0}};
       state = PAL_CRC_POLY;
       for (k = 8 * BYTES - 1; k >= 0; k = k - 1) begin
         crc_mask[k] = state[bit_j];
-        state = (state >> 1) ^ (state[0] ? PAL_CRC_POLY : 32'd0);
+        state = (state >> 1) ^ (state[0] ? PAL_CRC_POLY : {CRC_W{1'b0}});
       end
     end
   endfunction
 
   genvar j;
   generate
-    for (j = 0; j < 32; j = j + 1) begin : g_bit
+    for (j = 0; j < CRC_W; j = j + 1) begin : g_bit
       localparam [8*BYTES-1:0] MASK = crc_mask(j);
-      assign crc_out[j] = (^(MASK & data)) ^ (^(MASK[31:0] & crc_in));
+      assign crc_out[j] = (^(MASK & data)) ^ (^(MASK[CRC_W-1:0] & crc_in));
     end
   endgenerate
 

@@ -71,7 +71,8 @@ module pal_pack (
   localparam INDEX_W = 2;
 
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
-  localparam WORDS = PAL_BEAT_BYTES / 4;
+  localparam WORD_BYTES = 4;
+  localparam WORDS = PAL_BEAT_BYTES / WORD_BYTES;
 
   input wire clk;
   input wire rst_n;

@@ -1,4 +1,4 @@
-// Packer beat alignment, CRC and PHY output
+// Packer beat stage
 
 module pal_pack_beat (
     clk,
@@ -48,10 +48,29 @@ module pal_pack_beat (
   localparam [KIND_W-1:0] KIND_REPLAY = 2'd1;
   localparam [KIND_W-1:0] KIND_NORMAL = 2'd2;
   localparam [KIND_W-1:0] KIND_INIT = 2'd3;
-  localparam WORDS = PAL_BEAT_BYTES / 4;
+
+  localparam [INDEX_W-1:0] BEAT_HEADER = 2'd0;
+  localparam [INDEX_W-1:0] BEAT_CRC0 = 2'd1;
+  localparam [INDEX_W-1:0] BEAT_CRC1 = 2'd2;
+  localparam [INDEX_W-1:0] BEAT_LAST = 2'd3;
+
+  localparam WORD_BYTES = 4;
+  localparam WORD_BITS = 8 * WORD_BYTES;
+  localparam WORDS = PAL_BEAT_BYTES / WORD_BYTES;
+  localparam HEADER_BITS = 8 * PAL_SLOT0_BYTE;
+  localparam CRC_W = 32;
+  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
   localparam CARRY_W = PAL_CELL_BITS - PAL_SLOT_BITS;
-  localparam CRED_LSB = 8 * (PAL_CRED_BYTE - 3 * PAL_BEAT_BYTES);
-  localparam CRC0_LSB = 8 * (PAL_CRC0_BYTE - 3 * PAL_BEAT_BYTES);
+  localparam LAST_BEAT_BYTE = (PAL_FLIT_BEATS - 1) * PAL_BEAT_BYTES;
+  localparam CRED_LSB = 8 * (PAL_CRED_BYTE - LAST_BEAT_BYTE);
+  localparam TAIL_BYTES = PAL_CRC0_BYTE - LAST_BEAT_BYTE;
+  localparam CRC0_LSB = 8 * TAIL_BYTES;
+
+  // Only bytes 12 to 123 of a cell pair can reach a beat, because every beat
+  // starts one header length ahead of a slot boundary
+  localparam PAIR_LSB = PAL_SLOT_BITS - HEADER_BITS;
+  localparam THIS_W = PAL_CELL_BITS - HEADER_BITS;
+  localparam PAIR_W = THIS_W + PAL_CELL_BITS - PAIR_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -89,30 +108,35 @@ module pal_pack_beat (
   output reg pk_nak_sent;
 
   // Previous cell and carry slots
-  reg [PAL_CELL_BITS-1:96] prev_cell;
+  reg [PAL_CELL_BITS-1:PAIR_LSB] prev_cell;
   reg [CARRY_W-1:0] carry_data;
 
-  // Shift the cell pair by the start offset; the header takes 4 bytes
+  // Shift the cell pair by the start offset
   wire [PAL_CELL_BITS-1:0] this_cell = tag_read ? adm_rd_data : {PAL_CELL_BITS{1'b0}};
-  wire [PAL_CELL_BITS-1:96] last_cell = tag_use_carry ? {carry_data, 32'd0} : prev_cell;
-  // Only bytes 12 to 123 of the pair can reach a beat
-  wire [895:0] pair = {this_cell[479:0], last_cell};
+  wire [PAL_CELL_BITS-1:PAIR_LSB] last_cell = tag_use_carry ?
+      {carry_data, {HEADER_BITS{1'b0}}} : prev_cell;
+  wire [PAIR_W-1:0] pair = {this_cell[THIS_W-1:0], last_cell};
   reg [PAL_DATA_W-1:0] shifted;
   reg [PAL_DATA_W-1:0] aligned;
   integer w;
 
   always @* begin
     case (tag_start)
-      2'd0: shifted = pair[384+:PAL_DATA_W];
+      2'd0: shifted = pair[3*PAL_SLOT_BITS+:PAL_DATA_W];
       2'd1: shifted = pair[0+:PAL_DATA_W];
-      2'd2: shifted = pair[128+:PAL_DATA_W];
-      default: shifted = pair[256+:PAL_DATA_W];
+      2'd2: shifted = pair[PAL_SLOT_BITS+:PAL_DATA_W];
+      default: shifted = pair[2*PAL_SLOT_BITS+:PAL_DATA_W];
     endcase
-    for (w = 0; w < WORDS; w = w + 1) aligned[32*w+:32] = shifted[32*w+:32] & {32{tag_words[w]}};
+
+    // Mask words outside the payload
+    for (w = 0; w < WORDS; w = w + 1) begin
+      aligned[WORD_BITS*w+:WORD_BITS] = shifted[WORD_BITS*w+:WORD_BITS] & {WORD_BITS{tag_words[w]}};
+    end
   end
 
+  // Keep the cell for the next beat
   always @(posedge clk) begin
-    if (tag_valid) prev_cell <= this_cell[PAL_CELL_BITS-1:96];
+    if (tag_valid) prev_cell <= this_cell[PAL_CELL_BITS-1:PAIR_LSB];
     if (tag_valid && tag_capture) carry_data <= this_cell[PAL_CELL_BITS-1:PAL_SLOT_BITS];
   end
 
@@ -121,7 +145,7 @@ module pal_pack_beat (
   wire start_allowed = phy_link_up && (kind_data ? lk_tx_en :
       (tag_kind == KIND_NORMAL) ? (lk_tx_en && lk_state == PAL_LK_ACTIVE) :
       (lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE));
-  wire first_beat = tag_valid && tag_beat && tag_index == 2'd0;
+  wire first_beat = tag_valid && tag_beat && tag_index == BEAT_HEADER;
   reg live;
   wire beat_go = tag_valid && tag_beat && (first_beat ? start_allowed : (live && phy_link_up));
 
@@ -141,12 +165,12 @@ module pal_pack_beat (
     if (!rst_n) begin
       live <= 1'b0;
       s1_valid <= 1'b0;
-      s1_index <= 2'd0;
-      s1_kind <= 2'd0;
+      s1_index <= {INDEX_W{1'b0}};
+      s1_kind <= {KIND_W{1'b0}};
       s1_seq <= {PAL_SEQ_W{1'b0}};
-      s1_type <= 3'd0;
+      s1_type <= {PAL_CLASS_W{1'b0}};
       s1_slots <= {PAL_SLOT_W{1'b0}};
-      s1_eop <= 4'd0;
+      s1_eop <= {PAL_EOP_W{1'b0}};
       s1_echo <= {PAL_TAG_W{1'b0}};
       s1_active <= 1'b0;
       pk_fields_take <= 1'b0;
@@ -159,7 +183,7 @@ module pal_pack_beat (
       pk_fields_take <= first_beat && start_allowed && tag_kind != KIND_INIT;
       if (tag_valid && tag_beat) begin
         s1_index <= tag_index;
-        live <= beat_go && tag_index != 2'd3;
+        live <= beat_go && tag_index != BEAT_LAST;
       end else if (!phy_link_up) begin
         live <= 1'b0;
       end
@@ -183,23 +207,23 @@ module pal_pack_beat (
   wire s1_init = s1_kind == KIND_INIT;
   wire header_nak = s1_init ? 1'b0 : co_nak;
   wire [PAL_SEQ_W-1:0] header_ack = s1_init ? s1_echo : co_ack_seq;
-  wire [31:0] header = {s1_eop, s1_slots, s1_type, header_nak, header_ack, s1_seq};
-  reg [31:0] credit_field;
+  wire [HEADER_BITS-1:0] header = {s1_eop, s1_slots, s1_type, header_nak, header_ack, s1_seq};
+  reg [CRED_FIELD_W-1:0] credit_field;
   reg nak_q;
-  reg [31:0] crc_part;
-  reg [31:0] crc0;
+  reg [CRC_W-1:0] crc_part;
+  reg [CRC_W-1:0] crc0;
   reg [PAL_DATA_W-1:0] patched;
 
   always @* begin
     patched = s1_data;
-    if (s1_index == 2'd0) patched[31:0] = header;
-    if (s1_index == 2'd3) patched[CRED_LSB+:32] = credit_field;
+    if (s1_index == BEAT_HEADER) patched[8*PAL_HDR_BYTE+:HEADER_BITS] = header;
+    if (s1_index == BEAT_LAST) patched[CRED_LSB+:CRED_FIELD_W] = credit_field;
   end
 
   // CRC slices per beat
-  wire [31:0] slice_in = (s1_index == 2'd1) ? crc_part : PAL_CRC_PRESET;
-  wire [31:0] slice_out;
-  wire [31:0] tail_out;
+  wire [CRC_W-1:0] slice_in = (s1_index == BEAT_CRC0) ? crc_part : PAL_CRC_PRESET;
+  wire [CRC_W-1:0] slice_out;
+  wire [CRC_W-1:0] tail_out;
 
   pal_crc32_slice #(
       .BYTES(PAL_BEAT_BYTES)
@@ -210,7 +234,7 @@ module pal_pack_beat (
   );
 
   pal_crc32_slice #(
-      .BYTES(PAL_BEAT_BYTES - 8)
+      .BYTES(TAIL_BYTES)
   ) u_tail (
       .crc_in(crc_part),
       .data(patched[CRC0_LSB-1:0]),
@@ -219,20 +243,20 @@ module pal_pack_beat (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_field <= 32'd0;
+      credit_field <= {CRED_FIELD_W{1'b0}};
       nak_q <= 1'b0;
-      crc_part <= 32'd0;
-      crc0 <= 32'd0;
+      crc_part <= {CRC_W{1'b0}};
+      crc0 <= {CRC_W{1'b0}};
     end else if (s1_valid) begin
       case (s1_index)
-        2'd0: begin
+        BEAT_HEADER: begin
           crc_part <= slice_out;
           nak_q <= header_nak;
-          credit_field <= s1_init ? {31'd0, s1_active} : {co_cred1, co_cred0};
+          credit_field <= s1_init ? {{(CRED_FIELD_W - 1) {1'b0}}, s1_active} : {co_cred1, co_cred0};
         end
-        2'd1: crc0 <= ~slice_out;
-        2'd2: crc_part <= slice_out;
-        default: ;
+        BEAT_CRC0: crc0 <= ~slice_out;
+        BEAT_CRC1: crc_part <= slice_out;
+        default:   ;
       endcase
     end
   end
@@ -246,14 +270,15 @@ module pal_pack_beat (
       pk_nak_sent <= 1'b0;
     end else begin
       phy_tx_valid <= s1_valid && phy_link_up && !lk_flush;
-      phy_tx_flit_start <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd0;
-      pk_flit_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd3;
-      pk_nak_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == 2'd3 && nak_q;
+      phy_tx_flit_start <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_HEADER;
+      pk_flit_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_LAST;
+      pk_nak_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_LAST && nak_q;
     end
   end
 
+  // Put both CRCs on the last beat
   always @(posedge clk) begin
-    if (s1_index == 2'd3) phy_tx_data <= {~tail_out, crc0, patched[CRC0_LSB-1:0]};
+    if (s1_index == BEAT_LAST) phy_tx_data <= {~tail_out, crc0, patched[CRC0_LSB-1:0]};
     else phy_tx_data <= patched;
   end
 

@@ -1,4 +1,4 @@
-// Packer cell reads and step tags
+// Packer cell fetch
 
 module pal_pack_fetch (
     clk,
@@ -47,11 +47,23 @@ module pal_pack_fetch (
   localparam INDEX_W = 2;
 
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
-  localparam WORDS = PAL_BEAT_BYTES / 4;
+  localparam WORD_BYTES = 4;
+  localparam WORDS = PAL_BEAT_BYTES / WORD_BYTES;
   localparam TAG_W = 1 + 1 + INDEX_W + START_W + 1 + 1 + WORDS + KIND_W + PAL_SEQ_W +
       PAL_CLASS_W + PAL_SLOT_W + PAL_EOP_W + PAL_TAG_W + 1;
   localparam DEPTH = PAL_TX_RD_LAT;
-  localparam STEPS = 8;
+
+  // Steps of one job, one per cell read or beat
+  localparam STEP_W = 3;
+  localparam STEPS = 1 << STEP_W;
+  localparam [STEP_W-1:0] FIRST_STEP = 3'd0;
+  localparam [STEP_W-1:0] LAST_STEP = 3'd3;
+  localparam [STEP_W-1:0] LAST_STEP_LEAD = 3'd4;
+
+  // Payload words, numbered across the flit
+  localparam WORD_INDEX_W = 4;
+  localparam SLOT_WORDS_W = 2;
+  localparam WORD_NUMBER_W = INDEX_W + WORD_INDEX_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -91,7 +103,7 @@ module pal_pack_fetch (
 
   // Job in progress
   reg job_valid;
-  reg [2:0] job_step_q;
+  reg [STEP_W-1:0] job_step_q;
   reg [KIND_W-1:0] job_kind_q;
   reg [PAL_SEQ_W-1:0] job_seq_q;
   reg [PAL_CLASS_W-1:0] job_type_q;
@@ -119,16 +131,17 @@ module pal_pack_fetch (
   wire carry_out = job_valid ? job_carry_out_q : job_carry_out;
   wire [PAL_TAG_W-1:0] echo = job_valid ? job_echo_q : job_echo;
   wire active = job_valid ? job_active_q : job_active;
-  wire [2:0] step = job_valid ? job_step_q : {2'b00, job_carry_in};
+  wire [STEP_W-1:0] step = job_valid ? job_step_q : {{(STEP_W - 1) {1'b0}}, job_carry_in};
 
-  // Decode the step: a flit with a start offset forms beat b from cells b and b+1
-  wire lead = start != 2'd0;
-  wire [2:0] last_step = lead ? 3'd4 : 3'd3;
-  wire read = issue && step < count && !(step == 3'd0 && carry_in);
-  wire beat = issue && step >= {2'b00, lead};
-  wire [1:0] index = step[1:0] - {1'b0, lead};
-  wire use_carry = carry_in && step == 3'd1;
-  wire capture = carry_out && step == count - 3'd1;
+  // Decode the step. A flit with a start offset forms beat b from cells b and
+  // b+1, so it takes one step more.
+  wire lead = start != {START_W{1'b0}};
+  wire [STEP_W-1:0] last_step = lead ? LAST_STEP_LEAD : LAST_STEP;
+  wire read = issue && step < count && !(step == FIRST_STEP && carry_in);
+  wire beat = issue && step >= {{(STEP_W - 1) {1'b0}}, lead};
+  wire [INDEX_W-1:0] index = step[INDEX_W-1:0] - {{(INDEX_W - 1) {1'b0}}, lead};
+  wire use_carry = carry_in && step == FIRST_STEP + 1'b1;
+  wire capture = carry_out && step == count - 1'b1;
 
   // Pad the cell list to every step value, so no read can index past it
   wire [STEPS*PAL_TX_CELL_W-1:0] cells_padded = {
@@ -136,15 +149,16 @@ module pal_pack_fetch (
   };
   wire [PAL_TX_CELL_W-1:0] read_cell = cells_padded[step*PAL_TX_CELL_W+:PAL_TX_CELL_W];
 
-  // Payload words of this beat, flit word 1 to 4 * slots
+  // Mark payload words of this beat, flit word 1 up to four per slot
   reg [WORDS-1:0] words;
-  reg [6:0] word_number;
+  reg [WORD_NUMBER_W-1:0] word_number;
   integer w;
 
   always @* begin
     for (w = 0; w < WORDS; w = w + 1) begin
-      word_number = {index, 4'd0} + w[6:0];
-      words[w] = word_number != 7'd0 && word_number <= {1'b0, slots, 2'b00};
+      word_number = {index, {WORD_INDEX_W{1'b0}}} + w[WORD_NUMBER_W-1:0];
+      words[w] = word_number != {WORD_NUMBER_W{1'b0}} &&
+          word_number <= {1'b0, slots, {SLOT_WORDS_W{1'b0}}};
     end
   end
 
@@ -154,15 +168,15 @@ module pal_pack_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid <= 1'b0;
-      job_step_q <= 3'd0;
-      job_kind_q <= 2'd0;
+      job_step_q <= {STEP_W{1'b0}};
+      job_kind_q <= {KIND_W{1'b0}};
       job_seq_q <= {PAL_SEQ_W{1'b0}};
-      job_type_q <= 3'd0;
+      job_type_q <= {PAL_CLASS_W{1'b0}};
       job_slots_q <= {PAL_SLOT_W{1'b0}};
-      job_eop_q <= 4'd0;
-      job_start_q <= 2'd0;
+      job_eop_q <= {PAL_EOP_W{1'b0}};
+      job_start_q <= {START_W{1'b0}};
       job_cells_q <= {CELLS_W{1'b0}};
-      job_count_q <= 3'd0;
+      job_count_q <= {COUNT_W{1'b0}};
       job_carry_in_q <= 1'b0;
       job_carry_out_q <= 1'b0;
       job_echo_q <= {PAL_TAG_W{1'b0}};
@@ -171,7 +185,7 @@ module pal_pack_fetch (
       job_valid <= 1'b0;
     end else begin
       job_valid  <= issue && step != last_step;
-      job_step_q <= step + 3'd1;
+      job_step_q <= step + 1'b1;
       if (!job_valid) begin
         job_kind_q <= job_kind;
         job_seq_q <= job_seq;

@@ -1,4 +1,4 @@
-// Packer class choice and commit
+// Packer scheduler
 
 module pal_pack_sched (
     clk,
@@ -74,10 +74,20 @@ module pal_pack_sched (
   localparam [KIND_W-1:0] KIND_REPLAY = 2'd1;
   localparam [KIND_W-1:0] KIND_NORMAL = 2'd2;
   localparam [KIND_W-1:0] KIND_INIT = 2'd3;
-  localparam DEFICIT_W = 12;
-  localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = -12'sd16;
+  localparam VIS_INDEX_W = 2;
+  localparam SLOT_SUM_W = COUNT_W + START_W;
+  localparam SPAN_W = PAL_SLOT_W + 1;
   localparam CELLS_W = PAL_FLIT_CELLS * PAL_TX_CELL_W;
   localparam VIS_W = PAL_HEAD_VIS * PAL_TX_CELL_W;
+
+  localparam DEFICIT_W = 12;
+  localparam DEFICIT_FLOOR_CELLS = 16;
+  localparam [DEFICIT_W-1:0] DEFICIT_FLOOR = {DEFICIT_W{1'b0}} - DEFICIT_FLOOR_CELLS[DEFICIT_W-1:0];
+
+  localparam [COUNT_W-1:0] ONE_CELL = 3'd1;
+  localparam [COUNT_W-1:0] CELLS_MAX = PAL_NEW_CELLS[COUNT_W-1:0];
+  localparam [START_W-1:0] CARRY_FULL = 2'd3;
+  localparam [PAL_SLOT_W-1:0] SLOTS_FULL = PAL_SLOTS[PAL_SLOT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -143,7 +153,7 @@ module pal_pack_sched (
   // Carry cell and per-class scheduling state
   reg carry_valid;
   reg [PAL_CLASS_W-1:0] carry_class;
-  reg [1:0] carry_slots;
+  reg [START_W-1:0] carry_slots;
   reg [PAL_TX_CELL_W-1:0] carry_cell;
   reg carry_eop;
   reg [PAL_CLASSES-1:0] open_packet;
@@ -156,7 +166,7 @@ module pal_pack_sched (
   reg [PAL_CLASS_W-1:0] pick_class_s1;
   reg pick_replenish_s1;
   reg [PAL_CLASSES-1:0] pick_eligible_s1;
-  reg [PAL_CLASSES*3-1:0] fit_s1;
+  reg [PAL_CLASSES*COUNT_W-1:0] fit_s1;
   reg [PAL_CLASSES*DEFICIT_W-1:0] refill_s1;
 
   // Pick the first set bit at or after a starting class
@@ -180,15 +190,15 @@ module pal_pack_sched (
   reg [PAL_CLASSES-1:0] refill_positive;
   reg [PAL_CLASSES*DEFICIT_W-1:0] refill;
   reg [PAL_CLASSES-1:0] empty;
-  reg [PAL_CLASSES*3-1:0] fit_cells;
+  reg [PAL_CLASSES*COUNT_W-1:0] fit_cells;
   reg [PAL_CLASSES-1:0] drain_ready;
   integer c;
   reg [PAL_HEAD_CNT_W-1:0] count_c;
   reg [PAL_TOTAL_W-1:0] credit_c;
-  reg [2:0] count4;
-  reg [2:0] credit4;
-  reg [2:0] room;
-  reg [2:0] fit;
+  reg [COUNT_W-1:0] count_capped;
+  reg [COUNT_W-1:0] credit_capped;
+  reg [COUNT_W-1:0] room;
+  reg [COUNT_W-1:0] fit;
   reg [DEFICIT_W-1:0] deficit_c;
   reg [DEFICIT_W-1:0] refill_c;
   reg deq_last;
@@ -199,18 +209,24 @@ module pal_pack_sched (
     refill_positive = {PAL_CLASSES{1'b0}};
     refill = {PAL_CLASSES * DEFICIT_W{1'b0}};
     empty = {PAL_CLASSES{1'b0}};
-    fit_cells = {PAL_CLASSES * 3{1'b0}};
+    fit_cells = {PAL_CLASSES * COUNT_W{1'b0}};
     drain_ready = {PAL_CLASSES{1'b0}};
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
       count_c = adm_q_count[c*PAL_HEAD_CNT_W+:PAL_HEAD_CNT_W];
       credit_c = co_credit_avail[c*PAL_TOTAL_W+:PAL_TOTAL_W];
-      count4 = (count_c > 4) ? 3'd4 : count_c[2:0];
-      credit4 = (credit_c > 4) ? 3'd4 : credit_c[2:0];
-      room = (carry_valid && carry_class == c[PAL_CLASS_W-1:0] && carry_slots == 2'd3) ? 3'd3 : 3'd4;
-      fit = count4;
-      if (credit4 < fit) fit = credit4;
+      count_capped = (count_c > PAL_NEW_CELLS) ? CELLS_MAX : count_c[COUNT_W-1:0];
+      credit_capped = (credit_c > PAL_NEW_CELLS) ? CELLS_MAX : credit_c[COUNT_W-1:0];
+
+      // Take one cell less behind a full carry, because four more would
+      // leave a whole cell over and the carry holds at most three slots
+      room = (carry_valid && carry_class == c[PAL_CLASS_W-1:0] && carry_slots == CARRY_FULL) ?
+          CELLS_MAX - ONE_CELL : CELLS_MAX;
+
+      fit = count_capped;
+      if (credit_capped < fit) fit = credit_capped;
       if (room < fit) fit = room;
-      fit_cells[c*3+:3] = fit;
+      fit_cells[c*COUNT_W+:COUNT_W] = fit;
+
       deq_last = pk_deq_valid && pk_deq_class == c[PAL_CLASS_W-1:0];
       eligible[c] = count_c != 0 && credit_c != 0 && !drain[c] && !deq_last;
       empty[c] = count_c == 0 && !(carry_valid && carry_class == c[PAL_CLASS_W-1:0]);
@@ -262,18 +278,18 @@ module pal_pack_sched (
   assign job_go = ctrl_go || replay_go || new_go || normal_go;
 
   // Layout of the new flit
-  wire [2:0] take = fit_s1[new_class*3+:3];
+  wire [COUNT_W-1:0] take = fit_s1[new_class*COUNT_W+:COUNT_W];
   wire [VIS_W-1:0] head_cells = adm_q_cell[new_class*VIS_W+:VIS_W];
   wire [PAL_HEAD_VIS-1:0] head_eop = adm_q_eop[new_class*PAL_HEAD_VIS+:PAL_HEAD_VIS];
-  wire [1:0] carry_in = carry_valid ? carry_slots : 2'd0;
-  wire [4:0] total = {3'd0, carry_in} + {take, 2'b00};
-  wire carry_next = total > 5'd15;
-  wire [PAL_SLOT_W-1:0] new_slots = carry_next ? 4'd15 : total[3:0];
-  wire [2:0] done_cells = carry_next ? take - 3'd1 : take;
-  wire [1:0] last_index = take[1:0] - 2'd1;
+  wire [START_W-1:0] carry_in = carry_valid ? carry_slots : {START_W{1'b0}};
+  wire [SLOT_SUM_W-1:0] total = {{COUNT_W{1'b0}}, carry_in} + {take, {START_W{1'b0}}};
+  wire carry_next = total > PAL_SLOTS;
+  wire [PAL_SLOT_W-1:0] new_slots = carry_next ? SLOTS_FULL : total[PAL_SLOT_W-1:0];
+  wire [COUNT_W-1:0] done_cells = carry_next ? take - ONE_CELL : take;
+  wire [VIS_INDEX_W-1:0] last_index = take[VIS_INDEX_W-1:0] - 1'b1;
   wire [PAL_TX_CELL_W-1:0] last_cell = head_cells[last_index*PAL_TX_CELL_W+:PAL_TX_CELL_W];
   wire last_eop = head_eop[last_index];
-  reg [3:0] done_mask;
+  reg [PAL_HEAD_VIS-1:0] done_mask;
   reg [VIS_W-1:0] take_cells;
   integer k;
 
@@ -285,16 +301,18 @@ module pal_pack_sched (
     end
   end
 
-  wire [3:0] done_eop = head_eop & done_mask;
-  wire [3:0] new_eop = carry_valid ? {done_eop[2:0], carry_eop} : done_eop;
-  wire [1:0] new_start = carry_valid ? (2'd0 - carry_slots) : 2'd0;
+  wire [PAL_HEAD_VIS-1:0] done_eop = head_eop & done_mask;
+  wire [PAL_EOP_W-1:0] new_eop = carry_valid ? {done_eop[PAL_EOP_W-2:0], carry_eop} : done_eop;
+  wire [START_W-1:0] new_start = carry_valid ? ({START_W{1'b0}} - carry_slots) : {START_W{1'b0}};
   wire [CELLS_W-1:0] new_cells = carry_valid ? {take_cells, carry_cell} :
       {{PAL_TX_CELL_W{1'b0}}, take_cells};
-  wire [2:0] new_count = carry_valid ? take + 3'd1 : take;
+  wire [COUNT_W-1:0] new_count = carry_valid ? take + ONE_CELL : take;
 
-  // Replayed flit layout
-  wire [4:0] replay_span = {3'd0, rp_rpl_start} + {1'b0, rp_rpl_slots};
-  wire [2:0] replay_count = replay_span[4:2] + {2'd0, replay_span[1:0] != 2'd0};
+  // Count the cells of a replayed flit
+  wire [SPAN_W-1:0] replay_span = {{(SPAN_W - START_W) {1'b0}}, rp_rpl_start} +
+      {1'b0, rp_rpl_slots};
+  wire [COUNT_W-1:0] replay_count = replay_span[SPAN_W-1:START_W] +
+      {{(COUNT_W - 1) {1'b0}}, replay_span[START_W-1:0] != {START_W{1'b0}}};
 
   // Job handed to the fetch stage, chosen without the commit gate
   always @* begin
@@ -315,10 +333,10 @@ module pal_pack_sched (
       job_seq = lk_ctrl_tag;
       job_type = lk_ctrl_subtype;
       job_slots = {PAL_SLOT_W{1'b0}};
-      job_eop = 4'd0;
-      job_start = 2'd0;
+      job_eop = {PAL_EOP_W{1'b0}};
+      job_start = {START_W{1'b0}};
       job_cells = {CELLS_W{1'b0}};
-      job_count = 3'd0;
+      job_count = {COUNT_W{1'b0}};
       job_carry_in = 1'b0;
       job_carry_out = 1'b0;
       job_echo = lk_ctrl_echo;
@@ -339,19 +357,29 @@ module pal_pack_sched (
       job_seq = rp_send_seq;
       job_type = PAL_CTRL_NORMAL;
       job_slots = {PAL_SLOT_W{1'b0}};
-      job_eop = 4'd0;
-      job_start = 2'd0;
+      job_eop = {PAL_EOP_W{1'b0}};
+      job_start = {START_W{1'b0}};
       job_cells = {CELLS_W{1'b0}};
-      job_count = 3'd0;
+      job_count = {COUNT_W{1'b0}};
       job_carry_in = 1'b0;
       job_carry_out = 1'b0;
     end
   end
 
-  // Drain of open packets after a flush
-  wire [PAL_CLASS_W:0] drain_pick = rr_pick(drain_ready, {PAL_CLASS_W{1'b0}});
-  wire [PAL_CLASS_W-1:0] drain_class = drain_pick[PAL_CLASS_W-1:0];
-  wire drain_go = drain_pick[PAL_CLASS_W] && !new_go && !lk_flush;
+  // Drain open packets after a flush, lowest class first
+  wire drain_found;
+  wire [PAL_CLASS_W-1:0] drain_class;
+
+  pal_ffs #(
+      .N(PAL_CLASSES),
+      .W(PAL_CLASS_W)
+  ) u_drain_pick (
+      .in(drain_ready),
+      .found(drain_found),
+      .index(drain_class)
+  );
+
+  wire drain_go = drain_found && !new_go && !lk_flush;
   wire [PAL_TX_CELL_W-1:0] drain_cell = adm_q_cell[drain_class*VIS_W+:PAL_TX_CELL_W];
   wire drain_eop = adm_q_eop[drain_class*PAL_HEAD_VIS];
 
@@ -367,7 +395,7 @@ module pal_pack_sched (
       value = deficit[d*DEFICIT_W+:DEFICIT_W];
       if (pick_replenish_s1 && pick_eligible_s1[d]) value = refill_s1[d*DEFICIT_W+:DEFICIT_W];
       if (empty[d] && !value[DEFICIT_W-1]) value = {DEFICIT_W{1'b0}};
-      if (new_class == d[PAL_CLASS_W-1:0]) value = value - {{(DEFICIT_W - 3) {1'b0}}, take};
+      if (new_class == d[PAL_CLASS_W-1:0]) value = value - {{(DEFICIT_W - COUNT_W) {1'b0}}, take};
       if ($signed(value) < $signed(DEFICIT_FLOOR)) value = DEFICIT_FLOOR;
       deficit_next[d*DEFICIT_W+:DEFICIT_W] = value;
     end
@@ -378,7 +406,7 @@ module pal_pack_sched (
     if (!rst_n) begin
       carry_valid <= 1'b0;
       carry_class <= {PAL_CLASS_W{1'b0}};
-      carry_slots <= 2'd0;
+      carry_slots <= {START_W{1'b0}};
       carry_cell <= {PAL_TX_CELL_W{1'b0}};
       carry_eop <= 1'b0;
       open_packet <= {PAL_CLASSES{1'b0}};
@@ -389,7 +417,7 @@ module pal_pack_sched (
       pick_class_s1 <= {PAL_CLASS_W{1'b0}};
       pick_replenish_s1 <= 1'b0;
       pick_eligible_s1 <= {PAL_CLASSES{1'b0}};
-      fit_s1 <= {PAL_CLASSES * 3{1'b0}};
+      fit_s1 <= {PAL_CLASSES * COUNT_W{1'b0}};
       refill_s1 <= {PAL_CLASSES * DEFICIT_W{1'b0}};
     end else if (lk_flush) begin
       carry_valid <= 1'b0;
@@ -409,8 +437,8 @@ module pal_pack_sched (
       if (new_go) begin
         carry_valid <= carry_next;
         carry_class <= new_class;
-        carry_slots <= total[1:0] - 2'd3;
-        if (take != 3'd0) begin
+        carry_slots <= total[START_W-1:0] - PAL_SLOTS[START_W-1:0];
+        if (take != {COUNT_W{1'b0}}) begin
           carry_cell <= last_cell;
           carry_eop <= last_eop;
           open_packet[new_class] <= !last_eop;
@@ -427,28 +455,28 @@ module pal_pack_sched (
     if (!rst_n) begin
       pk_deq_valid <= 1'b0;
       pk_deq_class <= {PAL_CLASS_W{1'b0}};
-      pk_deq_count <= 3'd0;
+      pk_deq_count <= {COUNT_W{1'b0}};
       pk_free_valid <= 1'b0;
       pk_free_cell <= {PAL_TX_CELL_W{1'b0}};
       pk_free_class <= {PAL_CLASS_W{1'b0}};
       pk_lost <= 1'b0;
       pk_commit_valid <= 1'b0;
       pk_commit_class <= {PAL_CLASS_W{1'b0}};
-      pk_commit_start <= 2'd0;
+      pk_commit_start <= {START_W{1'b0}};
       pk_commit_slots <= {PAL_SLOT_W{1'b0}};
-      pk_commit_eop <= 4'd0;
+      pk_commit_eop <= {PAL_EOP_W{1'b0}};
       pk_commit_cells <= {CELLS_W{1'b0}};
       pk_sent_valid <= 1'b0;
       pk_sent_class <= {PAL_CLASS_W{1'b0}};
-      pk_sent_cells <= 3'd0;
+      pk_sent_cells <= {COUNT_W{1'b0}};
       pk_rpl_take <= 1'b0;
       pk_ctrl_done <= 1'b0;
     end else begin
       pk_commit_valid <= new_go;
-      pk_sent_valid <= new_go && take != 3'd0;
+      pk_sent_valid <= new_go && take != {COUNT_W{1'b0}};
       pk_rpl_take <= replay_go;
       pk_ctrl_done <= ctrl_go;
-      pk_deq_valid <= (new_go && take != 3'd0) || drain_go;
+      pk_deq_valid <= (new_go && take != {COUNT_W{1'b0}}) || drain_go;
       pk_free_valid <= (lk_flush && carry_valid) || drain_go;
       pk_lost <= (lk_flush && carry_valid) || drain_go;
       if (new_go) begin
@@ -463,7 +491,7 @@ module pal_pack_sched (
         pk_deq_count <= take;
       end else if (drain_go) begin
         pk_deq_class <= drain_class;
-        pk_deq_count <= 3'd1;
+        pk_deq_count <= ONE_CELL;
       end
       if (lk_flush) begin
         pk_free_cell  <= carry_cell;

@@ -51,6 +51,9 @@ module pal_rpl (
   `include "pal_params.vh"
   `include "pal_flit.vh"
 
+  localparam START_W = 2;
+  localparam COUNT_W = 3;
+
   // Clock and reset
   input wire clk;
   input wire rst_n;
@@ -87,7 +90,7 @@ module pal_rpl (
   output reg rp_rpl_valid;
   output reg [SEQ_W-1:0] rp_rpl_seq;
   output reg [PAL_CLASS_W-1:0] rp_rpl_class;
-  output reg [1:0] rp_rpl_start;
+  output reg [START_W-1:0] rp_rpl_start;
   output reg [PAL_SLOT_W-1:0] rp_rpl_slots;
   output reg [PAL_EOP_W-1:0] rp_rpl_eop;
   output reg [PAL_FLIT_CELLS*CELL_W-1:0] rp_rpl_cells;
@@ -96,7 +99,7 @@ module pal_rpl (
   output reg [PAL_NEW_CELLS-1:0] rp_free_valid;
   output reg [PAL_NEW_CELLS*CELL_W-1:0] rp_free_cell;
   output reg [PAL_CLASS_W-1:0] rp_free_class;
-  output reg [2:0] rp_lost_cnt;
+  output reg [COUNT_W-1:0] rp_lost_cnt;
 
   // Events and status
   output reg rp_rewind;
@@ -111,10 +114,9 @@ module pal_rpl (
   // reads before the cells can be reused.
   localparam RING = 1 << RING_W;
   localparam FREE_DELAY = 4;
-  localparam COUNT_W = 3;
   localparam CMP_W = ((SEQ_W > PAL_WINDOW_W) ? SEQ_W : PAL_WINDOW_W) + 1;
   localparam WALK_W = PAL_CLASS_W + COUNT_W + PAL_NEW_CELLS * CELL_W;
-  localparam DESC_W = PAL_CLASS_W + 2 + PAL_SLOT_W + PAL_EOP_W + PAL_FLIT_CELLS * CELL_W;
+  localparam DESC_W = PAL_CLASS_W + START_W + PAL_SLOT_W + PAL_EOP_W + PAL_FLIT_CELLS * CELL_W;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam ROOM = RING - HEADROOM;
   localparam [PAL_WINDOW_W-1:0] WIN_MAX = WINDOW_MAX[PAL_WINDOW_W-1:0];
@@ -373,7 +375,7 @@ module pal_rpl (
       rp_rpl_valid <= 1'b0;
       rp_rpl_seq <= {SEQ_W{1'b0}};
       rp_rpl_class <= {PAL_CLASS_W{1'b0}};
-      rp_rpl_start <= 2'd0;
+      rp_rpl_start <= {START_W{1'b0}};
       rp_rpl_slots <= {PAL_SLOT_W{1'b0}};
       rp_rpl_eop <= {PAL_EOP_W{1'b0}};
       rp_rpl_cells <= {(PAL_FLIT_CELLS * CELL_W) {1'b0}};
@@ -391,14 +393,12 @@ module pal_rpl (
   // Free the cells whose last slot the walked flit holds
   assign walk_count = walk_desc[PAL_NEW_CELLS*CELL_W+:COUNT_W];
 
+  integer i;
+
   always @(*) begin
-    case (walk_count)
-      3'd0: walk_mask = 4'b0000;
-      3'd1: walk_mask = 4'b0001;
-      3'd2: walk_mask = 4'b0011;
-      3'd3: walk_mask = 4'b0111;
-      default: walk_mask = 4'b1111;
-    endcase
+    for (i = 0; i < PAL_NEW_CELLS; i = i + 1) begin
+      walk_mask[i] = i < walk_count;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -408,12 +408,12 @@ module pal_rpl (
       rp_free_valid <= {PAL_NEW_CELLS{1'b0}};
       rp_free_cell  <= {(PAL_NEW_CELLS * CELL_W) {1'b0}};
       rp_free_class <= {PAL_CLASS_W{1'b0}};
-      rp_lost_cnt   <= 3'd0;
+      rp_lost_cnt   <= {COUNT_W{1'b0}};
     end else begin
       walk_valid_s1 <= walk_go;
       walk_lost_s1  <= walk_lost;
       rp_free_valid <= walk_valid_s1 ? walk_mask : {PAL_NEW_CELLS{1'b0}};
-      rp_lost_cnt   <= (walk_valid_s1 && walk_lost_s1) ? walk_count : 3'd0;
+      rp_lost_cnt   <= (walk_valid_s1 && walk_lost_s1) ? walk_count : {COUNT_W{1'b0}};
       if (walk_valid_s1) begin
         rp_free_cell  <= walk_desc[PAL_NEW_CELLS*CELL_W-1:0];
         rp_free_class <= walk_desc[WALK_W-1-:PAL_CLASS_W];

@@ -36,9 +36,14 @@ module pal_rxchk_beat (
   output wire rc_flit_crc_ok;
   output reg [PAL_PAYLOAD_BITS-1:0] rc_acc_payload;
 
+  localparam CRC_W = 32;
   localparam BEAT_W = 2;
-  localparam LAST_BEAT = 2'd3;
-  localparam TAIL_LSB = (PAL_CRED_BYTE - 3 * PAL_BEAT_BYTES) * 8;
+  localparam [BEAT_W-1:0] BEAT_HEADER = 2'd0;
+  localparam [BEAT_W-1:0] BEAT_CRC0 = 2'd1;
+  localparam [BEAT_W-1:0] BEAT_CRC1 = 2'd2;
+  localparam [BEAT_W-1:0] LAST_BEAT = 2'd3;
+  localparam LAST_BEAT_BYTE = (PAL_FLIT_BEATS - 1) * PAL_BEAT_BYTES;
+  localparam TAIL_LSB = (PAL_CRED_BYTE - LAST_BEAT_BYTE) * 8;
   localparam TAIL_W = PAL_DATA_W - TAIL_LSB;
   localparam CRC0_LSB = (PAL_CRC0_BYTE - PAL_CRED_BYTE) * 8;
   localparam CRC1_LSB = (PAL_CRC1_BYTE - PAL_CRED_BYTE) * 8;
@@ -48,7 +53,7 @@ module pal_rxchk_beat (
   localparam BEAT2_PAY_LSB = BEAT1_PAY_LSB + PAL_DATA_W;
   localparam BEAT3_PAY_LSB = BEAT2_PAY_LSB + PAL_DATA_W;
   localparam BEAT3_PAY_W = PAL_PAYLOAD_BITS - BEAT3_PAY_LSB;
-  localparam LAST_CRC_BYTES = PAL_CRED_BYTE + 4 - 3 * PAL_BEAT_BYTES;
+  localparam LAST_CRC_BYTES = PAL_CRC0_BYTE - LAST_BEAT_BYTE;
 
   // Beat framing
   reg               in_flit_q;
@@ -68,10 +73,10 @@ module pal_rxchk_beat (
       beat_idx_q <= {BEAT_W{1'b0}};
     end else if (beat_start) begin
       in_flit_q  <= 1'b1;
-      beat_idx_q <= 2'd1;
+      beat_idx_q <= BEAT_CRC0;
     end else if (beat_cont) begin
       in_flit_q  <= ~beat_last;
-      beat_idx_q <= beat_idx_q + 2'd1;
+      beat_idx_q <= beat_idx_q + 1'b1;
     end else begin
       in_flit_q <= 1'b0;
     end
@@ -89,12 +94,12 @@ module pal_rxchk_beat (
   end
 
   // Per-beat CRC slices
-  reg  [31:0] crc_run_q;
-  reg  [31:0] crc0_q;
-  reg  [31:0] crc1_q;
-  wire [31:0] crc_beat_in = (beat_idx == 2'd1) ? crc_run_q : PAL_CRC_PRESET;
-  wire [31:0] crc_beat;
-  wire [31:0] crc_last;
+  reg  [CRC_W-1:0] crc_run_q;
+  reg  [CRC_W-1:0] crc0_q;
+  reg  [CRC_W-1:0] crc1_q;
+  wire [CRC_W-1:0] crc_beat_in = (beat_idx == BEAT_CRC0) ? crc_run_q : PAL_CRC_PRESET;
+  wire [CRC_W-1:0] crc_beat;
+  wire [CRC_W-1:0] crc_last;
 
   pal_crc32_slice #(
       .BYTES(PAL_BEAT_BYTES)
@@ -115,9 +120,9 @@ module pal_rxchk_beat (
   always @(posedge clk) begin
     if (beat_take) begin
       case (beat_idx)
-        2'd0: crc_run_q <= crc_beat;
-        2'd1: crc0_q <= crc_beat;
-        2'd2: crc_run_q <= crc_beat;
+        BEAT_HEADER: crc_run_q <= crc_beat;
+        BEAT_CRC0: crc0_q <= crc_beat;
+        BEAT_CRC1: crc_run_q <= crc_beat;
         default: crc1_q <= crc_last;
       endcase
     end
@@ -129,16 +134,15 @@ module pal_rxchk_beat (
   reg [    TAIL_W-1:0] tail_q;
 
   always @(posedge clk) begin
-    if (beat_take && beat_idx == 2'd0) beat0_q <= phy_rx_data;
-    if (beat_take && beat_idx == 2'd1) beat1_q <= phy_rx_data;
+    if (beat_take && beat_idx == BEAT_HEADER) beat0_q <= phy_rx_data;
+    if (beat_take && beat_idx == BEAT_CRC0) beat1_q <= phy_rx_data;
     if (beat_take && beat_idx == LAST_BEAT) tail_q <= phy_rx_data[PAL_DATA_W-1:TAIL_LSB];
   end
 
-  // Assemble the payload
-  // Beats 2 and 3 go straight to the output because the next flit cannot
-  // overwrite them before the accept pulse of this one has passed.
+  // Assemble the payload. Beats 2 and 3 go straight to the output, because
+  // the next flit cannot overwrite them before this one is accepted.
   always @(posedge clk) begin
-    if (beat_take && beat_idx == 2'd2) begin
+    if (beat_take && beat_idx == BEAT_CRC1) begin
       rc_acc_payload[BEAT2_PAY_LSB+:PAL_DATA_W] <= phy_rx_data;
     end
     if (beat_take && beat_idx == LAST_BEAT) begin
@@ -149,8 +153,8 @@ module pal_rxchk_beat (
   end
 
   // Compare CRCs
-  assign rc_flit_header = beat0_q[31:0];
-  assign rc_flit_cred   = tail_q[31:0];
-  assign rc_flit_crc_ok = (~crc0_q == tail_q[CRC0_LSB+:32]) & (~crc1_q == tail_q[CRC1_LSB+:32]);
+  assign rc_flit_header = beat0_q[8*PAL_HDR_BYTE+:HEADER_W];
+  assign rc_flit_cred = tail_q[CRED_FIELD_W-1:0];
+  assign rc_flit_crc_ok = (~crc0_q == tail_q[CRC0_LSB+:CRC_W]) & (~crc1_q == tail_q[CRC1_LSB+:CRC_W]);
 
 endmodule

@@ -49,7 +49,8 @@ module pal_rxchk_check #(
   `include "pal_flit.vh"
 
   localparam HEADER_W = 8 * (PAL_SLOT0_BYTE - PAL_HDR_BYTE);
-  localparam CRED_FIELD_W = 2 * PAL_CRED_ENTRY_W;
+  localparam CRED_ENTRIES = 2;
+  localparam CRED_FIELD_W = CRED_ENTRIES * PAL_CRED_ENTRY_W;
 
   input wire clk;
   input wire rst_n;
@@ -132,7 +133,7 @@ module pal_rxchk_check #(
   wire ack_ok = (ack_offset <= ack_span);
 
   // Check both credit totals
-  reg [1:0] cred_entry_ok;
+  reg [CRED_ENTRIES-1:0] cred_entry_ok;
   reg [PAL_CRED_ENTRY_W-1:0] cred_entry;
   reg [PAL_CLASS_W-1:0] cred_class;
   reg [PAL_TOTAL_W-1:0] cred_sent;
@@ -142,7 +143,7 @@ module pal_rxchk_check #(
   integer entry;
 
   always @(*) begin
-    for (entry = 0; entry < 2; entry = entry + 1) begin
+    for (entry = 0; entry < CRED_ENTRIES; entry = entry + 1) begin
       cred_entry = rc_flit_cred[entry*PAL_CRED_ENTRY_W+:PAL_CRED_ENTRY_W];
       cred_class = cred_entry[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
       cred_sent = co_ledger_sent[cred_class*PAL_TOTAL_W+:PAL_TOTAL_W];
@@ -178,8 +179,8 @@ module pal_rxchk_check #(
   reg range_ok_s2;
   reg data_ok_s2;
   reg flushed_s2;
-  reg [31:0] header_s2;
-  reg [31:0] cred_s2;
+  reg [HEADER_W-1:0] header_s2;
+  reg [CRED_FIELD_W-1:0] cred_s2;
   reg [PART_W-1:0] part_next_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,8 +196,8 @@ module pal_rxchk_check #(
       range_ok_s2 <= 1'b0;
       data_ok_s2 <= 1'b0;
       flushed_s2 <= 1'b0;
-      header_s2 <= 32'd0;
-      cred_s2 <= 32'd0;
+      header_s2 <= {HEADER_W{1'b0}};
+      cred_s2 <= {CRED_FIELD_W{1'b0}};
       part_next_s2 <= {PART_W{1'b0}};
     end else begin
       done_s2 <= rc_flit_done_s1;
@@ -218,9 +219,8 @@ module pal_rxchk_check #(
     end
   end
 
-  // Judge the flit
-  // A flush between the checks and this stage makes the sequence class stale,
-  // so such a flit is treated as arriving outside ACTIVE.
+  // Judge the flit. A flush between the checks and this stage makes the
+  // sequence class stale, so such a flit is treated as arriving outside ACTIVE.
   wire active = (lk_state == PAL_LK_ACTIVE) & ~lk_flush & ~flushed_s2;
   wire complete = done_s2 & ~cut_s2;
   wire crc_bad = done_s2 & (cut_s2 | ~crc_ok_s2);
@@ -276,10 +276,10 @@ module pal_rxchk_check #(
       rc_ack_seq <= {SEQ_W{1'b0}};
       rc_ack_nak <= 1'b0;
       rc_cred_valid <= 1'b0;
-      rc_cred_field <= 32'd0;
+      rc_cred_field <= {CRED_FIELD_W{1'b0}};
       rc_nak_req <= 1'b0;
       rc_init_valid <= 1'b0;
-      rc_init_subtype <= 3'd0;
+      rc_init_subtype <= {PAL_CLASS_W{1'b0}};
       rc_init_tag <= {PAL_TAG_W{1'b0}};
       rc_init_echo <= {PAL_TAG_W{1'b0}};
       rc_init_active <= 1'b0;
@@ -310,7 +310,7 @@ module pal_rxchk_check #(
         rc_ack_seq <= header_s2[PAL_HDR_ACK_LSB+:SEQ_W];
         rc_ack_nak <= header_s2[PAL_HDR_NAK_BIT];
         rc_cred_field <= cred_s2;
-        rc_init_subtype <= header_s2[PAL_HDR_CLASS_LSB+:3];
+        rc_init_subtype <= header_s2[PAL_HDR_CLASS_LSB+:PAL_CLASS_W];
         rc_init_tag <= header_s2[PAL_INIT_TAG_LSB+:PAL_TAG_W];
         rc_init_echo <= header_s2[PAL_INIT_ECHO_LSB+:PAL_TAG_W];
         rc_init_active <= cred_s2[PAL_INIT_ACTIVE_BIT];

@@ -48,6 +48,7 @@ module pal_cell_bitmap #(
     end
   end
 
+  // Mark the row offered now
   always @(*) begin
     taken = {ROWS{1'b0}};
     taken[cand_row] = 1'b1;
@@ -75,6 +76,7 @@ module pal_cell_bitmap #(
       .index(take_row)
   );
 
+  // Update the map and the next candidate
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_map   <= {ROWS{1'b1}};

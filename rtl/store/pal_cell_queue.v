@@ -21,10 +21,13 @@ module pal_cell_queue #(
     q_len
 );
 
+  `include "pal_params.vh"
+
   localparam CLASS_W = (CLASSES > 4) ? 3 : (CLASSES > 2) ? 2 : 1;
-  localparam CACHE = 8;
-  localparam VISIBLE = 4;
-  localparam CNT_W = 4;
+  localparam CACHE = PAL_HEAD_CACHE;
+  localparam CACHE_INDEX_W = 3;
+  localparam VISIBLE = PAL_HEAD_VIS;
+  localparam CNT_W = PAL_HEAD_CNT_W;
   localparam DEQ_W = 3;
   localparam ENTRY_W = CELL_W + 1;
   localparam LEN_W = CELL_W + 1;
@@ -159,7 +162,7 @@ module pal_cell_queue #(
       genvar e;
       for (e = 0; e < CACHE; e = e + 1) begin : g_entry
         wire [CNT_W-1:0] slot = e[CNT_W-1:0];
-        wire [2:0] source = slot[2:0] + deq_here;
+        wire [CACHE_INDEX_W-1:0] source = slot[CACHE_INDEX_W-1:0] + deq_here;
         always @(posedge clk) begin
           if (slot < kept) begin
             cache_entry[g*CACHE+e] <= cache_entry[g*CACHE+source];
@@ -203,7 +206,7 @@ module pal_cell_queue #(
       end
 
       // Outputs
-      assign head_count[g*4+:4] = cache_count[g];
+      assign head_count[g*CNT_W+:CNT_W] = cache_count[g];
       assign q_len[g*LEN_W+:LEN_W] = queue_len[g];
       genvar v;
       for (v = 0; v < VISIBLE; v = v + 1) begin : g_vis
