@@ -19,7 +19,8 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              credit_only_flit_lost nak_lost_wrap retrain_mid_replay be_flood_min \
              credit_beyond_alloc window_full xoff_mid_cell xoff_beats init_overlap \
              init_xoff_hang retrain_one_way dup_class_mismatch oversize credit_err \
-             lost_cells failed regs random_init
+             lost_cells failed regs random_init model_m1_link_drop model_m2_reset_reuse \
+             model_m3_dup_ack model_m4_late_ack
 
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
@@ -27,7 +28,7 @@ SEEDS_lnk ?= 1 2 3
 SEEDS_random ?= 1 2 3 4
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 
-.PHONY: all lint test elab model formal clean versions
+.PHONY: all lint test elab model formal mutants clean versions
 
 all: lint test elab
 
@@ -128,6 +129,10 @@ formal:
 	  fi; \
 	done; \
 	test $$fail -eq 0
+
+# One-line RTL faults from dv/mutants.tsv, each run on a copy of the tree
+mutants:
+	python3 scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

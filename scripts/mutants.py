@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+"""Draw and run the one-line RTL mutants listed in dv/mutants.tsv."""
+
+import argparse
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Units whose files are drawn from, and the test that runs against each
+UNITS = {
+    "adm": "unit-adm",
+    "store": "unit-cell_store",
+    "pack": "unit-pack",
+    "rpl": "unit-rpl",
+    "rxchk": "unit-rxchk",
+    "coal": "unit-coal",
+    "rxbuf": "unit-rxbuf",
+    "lnk": "unit-lnk",
+}
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("gt-to-ge", r"(?<![->=])>(?![>=])", ">="),
+    ("plus-to-minus", r"\+ \d*'[bd]1\b", None),
+    ("minus-to-plus", r"- \d*'[bd]1\b", None),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case)\b|_(valid|ready|state|count|cnt|ptr|busy|req|ack|en|full|empty|take|done)\w*\b"
+)
+SKIP = re.compile(
+    r"^\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar|module|endmodule|for\b|\.)"
+)
+
+
+def mutate(text):
+    """Return (operator, new text) for the first operator that applies."""
+    for name, pattern, repl in OPERATORS:
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if repl is None:
+            old = match.group(0)
+            repl = old.replace("+", "-") if name == "plus-to-minus" else old.replace("-", "+")
+        return name, text[: match.start()] + repl + text[match.end():]
+    return None, None
+
+
+RESET_TEST = re.compile(r"^(\s*)(end\s+else\s+)?if\s*\(\s*!rst_n\s*\)")
+
+
+def candidates():
+    """List every RTL line that an operator can change, split by kind.
+
+    The reset test itself and the lines of a reset branch are left out: a
+    fault there either breaks every test at once or only changes a value
+    that is written before it is used.
+    """
+    lines = {"control": [], "data": []}
+    for unit in UNITS:
+        folder = os.path.join(ROOT, "rtl", unit)
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".v"):
+                continue
+            path = os.path.join("rtl", unit, name)
+            reset_indent = None
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, 1):
+                    text = text.rstrip("\n")
+                    indent = len(text) - len(text.lstrip())
+                    match = RESET_TEST.match(text)
+                    if match:
+                        reset_indent = indent if text.rstrip().endswith("begin") else None
+                        continue
+                    if reset_indent is not None:
+                        if indent <= reset_indent and text.strip().startswith("end"):
+                            reset_indent = None
+                        continue
+                    if SKIP.match(text) or not text.strip():
+                        continue
+                    operator, _ = mutate(text)
+                    if operator is None:
+                        continue
+                    kind = "control" if CONTROL_WORDS.search(text) else "data"
+                    lines[kind].append(f"{unit}\t{path}\t{number}")
+    return lines
+
+
+def shuf(items, count, seed):
+    """Draw count items with shuf from a fixed random source."""
+    source = os.path.join(ROOT, "build", "mutants", f"random-{seed}")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write(random.Random(seed).randbytes(1 << 16))
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.split("\n")[:count]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+
+
+def draw(count, seed):
+    """Add count new rows, half control and half data, to the table."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = candidates()
+    added = []
+    for kind, share in (("control", count // 2), ("data", count - count // 2)):
+        free = [item for item in pool[kind] if tuple(item.split("\t")[1:]) not in taken]
+        for item in shuf(free, share, seed):
+            unit, path, number = item.split("\t")
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().split("\n")[int(number) - 1]
+            operator, new = mutate(text)
+            added.append({
+                "id": str(len(rows) + len(added) + 1),
+                "unit": unit,
+                "file": path,
+                "line": number,
+                "kind": kind,
+                "operator": operator,
+                "old": text.strip(),
+                "new": new.strip(),
+                "test": UNITS[unit],
+            })
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree.\n")
+        handle.write(f"# Rows are drawn by scripts/mutants.py draw; later draws only add rows.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows + added)
+    print(f"added {len(added)} rows to {os.path.relpath(TABLE, ROOT)}")
+
+
+def run_one(row):
+    """Apply one mutant to a copy of the tree and run its test there."""
+    work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    # Check the mutated file still parses, so a build error is never a kill
+    parse = subprocess.run(
+        ["slang", "--ignore-unknown-modules", "-q", "-I", os.path.join(work, "rtl", "include"), path],
+        capture_output=True, text=True)
+    if parse.returncode != 0:
+        return row, "does not build"
+    # A wall-clock time-out is reported on its own and never counts as a kill
+    try:
+        result = subprocess.run(
+            ["make", "-C", work, row["test"]], capture_output=True, text=True, timeout=900)
+    except subprocess.TimeoutExpired:
+        return row, "timed out"
+    with open(os.path.join(work, "mutant.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(units, jobs):
+    rows = [row for row in read_table() if not units or row["unit"] in units]
+    if not rows:
+        print("no mutant rows to run")
+        return 1
+    survivors = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
+                  f"{row['operator']:<16} {verdict}", flush=True)
+            if verdict != "killed":
+                survivors += 1
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(args.units, args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
