@@ -15,6 +15,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
+# Files whose own testbench differs from their unit's
+FILE_TESTS = {
+    "rtl/store/pal_cell_queue.v": "unit-cell_queue",
+}
+
 # Units whose files are drawn from, and the test that runs against each
 UNITS = {
     "adm": "unit-adm",
@@ -152,7 +157,7 @@ def draw(count, seed):
                 "operator": operator,
                 "old": text.strip(),
                 "new": new.strip(),
-                "test": UNITS[unit],
+                "test": FILE_TESTS.get(path, UNITS[unit]),
             })
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree.\n")
