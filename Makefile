@@ -136,3 +136,8 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Gate-level runs and coverage
+include tools/gls.mk
+include syn/gls.mk
+include cov/coverage.mk

@@ -174,6 +174,112 @@ The check fails unless every net is routed, the
 router reports no DRC violation or antenna violation, and setup and hold
 slack are not negative at either corner.
 
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the full design is simulated with the kit's
+ASAP7 cell models (``platforms/asap7/verilog/stdcell`` under ``FLOW_HOME``,
+read where they lie) and the project's own macro models. The cells run
+without their specify blocks, so they have no delays and no timing checks.
+The simulation is four-state and no initial value is set, so every flop,
+macro word and register starts unknown (X).
+
+.. code-block:: sh
+
+   make gls                # both runs below
+   make gls-test           # one top-level test on the netlist (GLS_TEST, default smoke)
+   make gls-reset          # reset from X, every control output checked
+
+The netlist is the one that ``make synth`` writes to
+``build/syn/pal_bridge/pal_bridge.v``. It is reused unless a file under
+``rtl/``, the constraints or the synthesis script is newer, and then it is
+synthesized again with the same settings. That rebuild prints no timing
+summary, so run ``make synth`` for the figures. Logs are written to
+``build/gls/``.
+
+The top-level run takes the testbench of ``dv/top`` with the netlist in place
+of the RTL (``dv/gls/files.f``). The RTL checkers are not bound, because they
+name signals inside the design. It passes when the test prints its PASS line
+and the simulator exits without error.
+
+The reset run (``dv/gls/reset_x.sv``) connects two netlist bridges through a
+short channel and drives every input to a known value from time 0. It holds
+``rst_n`` low for 8 cycles, keeps the link down for 300 cycles after the
+release, then raises ``phy_link_up``, reads STATUS over APB until both sides
+are ACTIVE and sends 16 single-beat packets each way. From the release to
+the end, every cycle is checked at the falling clock edge. The test fails on
+an X or Z on any of these outputs of either bridge:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Outputs
+   * - Ingress
+     - ``s_axis_tready``, ``die_credit_valid``, ``die_credit_class``
+   * - Egress
+     - ``m_axis_tvalid``, ``m_axis_tid``, ``m_axis_tlast``, ``m_axis_tuser``
+   * - PHY
+     - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_retrain_req``
+   * - APB and interrupt
+     - ``pready``, ``pslverr``, ``irq``
+
+The data buses (``m_axis_tdata``, ``phy_tx_data``, ``prdata``) are counted
+but not checked, because the design does not reset its data paths. The run
+also fails if the bridges do not reach ACTIVE within 2,000 cycles, if a
+delivered packet differs from the one sent, or if a packet is missing at the
+end. A flop cell and a register-file model with their clocks held low must
+read X at time 0, so a run that starts from known values fails.
+
+Note that the check was seen to fail on a copy of the netlist in which the
+reset of the ``phy_retrain_req`` register had been removed. Every cycle
+after the release was then counted as a failure, and the top-level test
+failed as well.
+
+Gate-level results on the netlist of the current RTL (136,358 cells, 23,846
+registers, 33 macros), seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - Top-level test ``smoke``
+     - PASS, 4,448 cycles, 2,498 cells A to B and 2,519 cells B to A
+   * - Control outputs unknown in reset
+     - None, from the first sampled cycle
+   * - Cycles checked after the release
+     - 788
+   * - Cycles with an unknown control output
+     - 0 on either bridge
+   * - Both bridges ACTIVE
+     - About 60 cycles after link up
+   * - Packets delivered
+     - 16 of 16 each way
+   * - ``phy_tx_data`` unknown
+     - 308 cycles, until the link is up
+   * - ``m_axis_tdata`` unknown
+     - 400 cycles, until the first delivery
+   * - ``prdata`` unknown
+     - 0 cycles
+   * - Valid PHY beats with unknown data
+     - 0
+   * - Result
+     - PASS
+
+No X that reached an output came from a macro model or a cell model. The
+unknown data on ``m_axis_tdata`` is the read register of the cell-store
+macro model, which starts X like the macro itself, and it appears only
+while ``m_axis_tvalid`` is low. The runs used the typical-corner cell models,
+the only ones in the kit, which have the same function as the slow-corner
+libraries of synthesis.
+
+What the gate-level runs do not cover: delays from layout (no SDF), the
+routed netlists, seeds and tests other than the ones above, a reset while
+traffic is flowing, and a reset of one bridge alone.
+
 Results
 -------
 
@@ -364,6 +470,5 @@ The hold slack of ``rxbuf`` (0.1 ps, at a cell-store macro data pin at the
 fast corner) is the smallest margin of the layout.
 
 What was not run: a layout of the full design in one piece, a layout at
-reduced size, an equivalence check of the full synthesized netlist, DRC and
-LVS outside the router, and a gate-level simulation of the synthesized
-netlist.
+reduced size, an equivalence check of the full synthesized netlist, and DRC
+and LVS outside the router.

@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f dv/gls/cells.f
+-f dv/models/models.f
+dv/gls/reset_x.sv
