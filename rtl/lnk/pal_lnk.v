@@ -419,6 +419,8 @@ module pal_lnk (
       if (enter_init) begin
         init_timer   <= INIT_RELOAD;
         periodic_due <= 1'b1;
+      end else if (quiet) begin
+        init_timer <= INIT_RELOAD;
       end else if (lk_state == PAL_LK_INIT && state_next == PAL_LK_INIT) begin
         init_timer <= init_timer - 1'b1;
         if (init_timer == {INIT_TIMER_W{1'b0}}) begin
@@ -495,6 +497,7 @@ module pal_lnk (
       .lk_retrains           (retrain_count),
       .lk_own_tag            (own_tag),
       .lk_peer_tag           (peer_tag),
+      .lk_peer_known         (peer_known),
       .lk_evt_failed         (evt_failed),
       .lk_evt_retrain        (evt_retrain),
       .lk_evt_peer_init      (evt_peer_init),

@@ -20,6 +20,7 @@ module pal_lnk_regs (
     lk_retrains,
     lk_own_tag,
     lk_peer_tag,
+    lk_peer_known,
     lk_evt_failed,
     lk_evt_retrain,
     lk_evt_peer_init,
@@ -85,6 +86,7 @@ module pal_lnk_regs (
   input wire [PAL_THRESH_W-1:0] lk_retrains;
   input wire [PAL_TAG_W-1:0] lk_own_tag;
   input wire [PAL_TAG_W-1:0] lk_peer_tag;
+  input wire lk_peer_known;
 
   // Link events
   input wire lk_evt_failed;
@@ -139,6 +141,7 @@ module pal_lnk_regs (
   // TAGS fields
   localparam TAGS_OWN_LSB = 0;
   localparam TAGS_PEER_LSB = 16;
+  localparam TAGS_PEER_VALID_BIT = 31;
 
   // Counter increment, up to the lost cells of one cycle
   localparam INC_W = LOST_W + 1;
@@ -255,6 +258,7 @@ module pal_lnk_regs (
         PAL_REG_TAGS: begin
           read_value[TAGS_OWN_LSB+:PAL_TAG_W]  = lk_own_tag;
           read_value[TAGS_PEER_LSB+:PAL_TAG_W] = lk_peer_tag;
+          read_value[TAGS_PEER_VALID_BIT]      = lk_peer_known;
         end
         default: read_value = {PAL_APB_DATA_W{1'b0}};
       endcase

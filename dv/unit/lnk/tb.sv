@@ -718,6 +718,18 @@ module tb;
     rst_n[1] = 1;
     wait_cycles(5);
     check(state[0] == DOWN && state[1] == DOWN, "DOWN with the link down");
+
+    // Stay silent for 128 cycles after reset, then ask for the first INIT
+    link_up[0] = 1;
+    link_up[1] = 1;
+    n = 5;
+    while (!ctrl_req[0] && n < 400) begin
+      wait_cycles(1);
+      n++;
+    end
+    $display("lnk: first INIT request %0d cycles after reset", n);
+    check(n >= 128 && n <= 130, $sformatf(
+          "first INIT request %0d cycles after reset, expected 128 to 130", n));
     bring_up("two bridges");
 
     $display("lnk: overlapping re-init, 36 cycles apart");
