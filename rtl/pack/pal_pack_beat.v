@@ -184,8 +184,6 @@ module pal_pack_beat (
       if (tag_valid && tag_beat) begin
         s1_index <= tag_index;
         live <= beat_go && tag_index != BEAT_LAST;
-      end else if (!phy_link_up) begin
-        live <= 1'b0;
       end
       if (first_beat) begin
         s1_kind <= tag_kind;
