@@ -28,8 +28,7 @@ and ``|=>`` for all instances of a generate loop, so the per-side
 assertions in ``tb.sv`` compare the sampled ports with registered copies
 of the previous cycle instead. The testbench state that the assertions
 read (expected cells, XOFF beat counts, die credits) is copied at the
-falling edge, so both simulators sample it the same way. The whole set of
-tests takes about two minutes of simulation on 8 cores.
+falling edge, so both simulators sample it the same way.
 
 ``random_init`` starts both bridges out of reset from a random register
 and memory state (the simulator's random two-state start, set for this
@@ -119,6 +118,14 @@ Checks that are always on
   each flit is four consecutive beats, the retrain request is held until
   acknowledged and falls after it, and ``pready`` is high out of reset.
 * A credited lossless beat is never held off for 2,000 cycles.
+* No flit leaves a bridge in the first 125 cycles after its reset. The
+  first INIT after a reset carries the echo of the last INIT_ACK that
+  reached the bridge during its reset hold, plus one (1 when none did). An
+  INIT_ACK arriving within 3 cycles of the end of the hold may be counted
+  either way.
+* A bridge in INIT never completes its handshake on an INIT_ACK whose echo
+  the peer sent before it had heard that tag from the bridge since the
+  bridge's last reset.
 
 Tests
 -----
@@ -269,6 +276,41 @@ Tests
        then are reset and brought up with traffic.
      - Every register at its reset value, traffic and counters as in
        ``smoke``.
+   * - ``model_m1_link_drop``
+     - Six bring-ups with nothing queued. One side's passive INIT_ACKs are
+       dropped, so that side goes ACTIVE while the other stays in INIT
+       until the active answer arrives. ``phy_link_up`` falls for 3 to 8
+       cycles 0, 5 or 10 cycles after that answer is sent, so the answer is
+       lost. Both sides take each role.
+     - Both sides ACTIVE within 256 cycles (eight INIT periods) of link-up.
+       TAGS at each end holds the other end's own tag as PEER with
+       PEER_VALID set. Traffic both ways afterwards, every lossless cell
+       delivered once, HDR_ERR equal to the model's.
+   * - ``model_m2_reset_reuse``
+     - Six bring-ups with A loaded and B idle. A is reset 0 to 40 cycles
+       after it enters ACTIVE, with B held in INIT (A's INIT_ACKs dropped)
+       or ACTIVE. In the last two, A is re-inited by software 8 cycles
+       after its first INIT.
+     - A's first INIT after the reset carries a tag above every echo that
+       reached A since the reset, and the re-init adds one to it. Both
+       sides ACTIVE, TAGS as in ``model_m1_link_drop``, LOST_CELLS of both
+       equal the model's, no lossless loss beyond the reset and flush rules.
+   * - ``model_m3_dup_ack``
+     - REFRESH 65535 on both sides, REPLAY_TIMER 300 on A, B idle. Three
+       times, A sends two short packets and every normal flit from B is
+       corrupted until A's replay timer fires.
+     - A's flits are acked within REPLAY_TIMER + COAL_BOUND + one round
+       trip (40 cycles) + 12 cycles + 4 cycles per replayed flit of the
+       last corrupted flit, with duplicates at B. RETRAIN is zero and both
+       sides stay ACTIVE.
+   * - ``model_m4_late_ack``
+     - A loaded, B lightly loaded with COAL_BOUND 4, A with REPLAY_THRESH
+       255 and REPLAY_TIMER 32, 48, 80 and 128 in turn. In each phase,
+       every normal flit from B is dropped eight times for 40 to 160 cycles
+       and then let through.
+     - The bound checkers stay silent, among them ``a_read_held`` on every
+       read of the transmit store. Every lossless cell is delivered once,
+       counters as in ``smoke``.
 
 Cover points
 ------------
@@ -344,6 +386,21 @@ when it does not reach the points listed for it.
    * - ``CP_RANDOM_INIT``
      - The bridges ran before their first reset.
      - ``random_init``
+   * - ``CP_BRINGUP_LINK_DROP``
+     - The link falls with one side ACTIVE and the other in INIT.
+     - ``model_m1_link_drop``
+   * - ``CP_RESET_PEER_INIT``, ``CP_HOLD_ECHO``,
+       ``CP_REINIT_AFTER_RESET``
+     - A is reset with B in INIT, A's first INIT after a reset carries a
+       tag above 1, A is re-inited right after its first INIT.
+     - ``model_m2_reset_reuse``
+   * - ``CP_DUP_ACK``
+     - A lost ack comes back after duplicates, with REFRESH at 65535.
+     - ``model_m3_dup_ack``
+   * - ``CP_ACK_IN_REPLAY``, ``CP_ACK_PASSES_REPLAY``
+     - An ack advances while the sender replays, and moves past the
+       replay pointer.
+     - ``model_m4_late_ack``
    * - ``CP_BE_DROP``, ``CP_REWIND_AT_WRAP``, ``CP_HDR_ALLOC``
      - BE_DROP counts, a rewind whose replay crosses sequence 1023, the
        model rejects a flit at the receive allocation check.
@@ -352,12 +409,47 @@ when it does not reach the points listed for it.
 Status
 ------
 
-Every test was run with seed 1 in both simulators, and ``random`` also
-with seeds 2, 3 and 4 (``SEEDS_random`` in the Makefile). Goodput was
-93.7% of 64 bytes per cycle, the worst unloaded latencies 9 cycles from
-ingress to the PHY and 10 cycles from the last PHY beat to egress, and
-goodput at 1 flit error in 100 was 80.5% of the error-free figure. The
-first replayed flit left exactly at the limit of 8 cycles after link-up.
+Every test was run with seed 1 in the simulator, and ``random`` also with
+seeds 2, 3 and 4 (``SEEDS_random`` in the Makefile). The figures below come
+from one run of ``make top-goodput top-latency top-errors top-retrain``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - Goodput at B's egress
+     - 92%
+     - 93.7%
+     - ``top-goodput``
+   * - Worst ingress to PHY latency
+     - 12 cycles
+     - 11 cycles
+     - ``top-latency``
+   * - Worst PHY to egress latency
+     - 14 cycles
+     - 9 cycles
+     - ``top-latency``
+   * - Goodput at 1 flit error in 100, of the error-free figure
+     - 75%
+     - 76.3%
+     - ``top-errors``
+   * - First replayed flit after link-up (A, B)
+     - 8 cycles
+     - 7, 8 cycles
+     - ``top-retrain``
+
+``make test`` runs the unit tests and all 30 top-level tests in about a
+minute and a half on 8 cores. ``model_m1_link_drop`` and
+``model_m2_reset_reuse`` fail, because TAGS.PEER_VALID reads zero in ACTIVE
+on both bridges. Every other check of those two tests passes in the
+simulator. In Verilator, ``model_m3_dup_ack``, ``model_m4_late_ack`` and
+``smoke`` pass, and the other two stop at the first PEER_VALID error, so
+their later checks were not reached there. The other 25 tests were not
+rerun in Verilator after these additions.
 
 Limits of the testbench
 -----------------------
@@ -394,4 +486,20 @@ or are not made:
 * Counters are compared with the model in ``smoke``, ``goodput``,
   ``errors``, ``credit_beyond_alloc``, ``oversize``, ``credit_err``,
   ``lost_cells`` (HDR_ERR only) and ``random_init``.
+* ``a_read_held`` and the other bound checkers report through the
+  simulator's error count, not the testbench's, so a test that trips one
+  still prints its PASS line but exits with an error and counts as failed
+  in ``make test``.
+* The model sees an ack at the receive port a few cycles before the
+  bridge applies it, so ``CP_ACK_PASSES_REPLAY`` marks an ack that passes
+  the last replayed flit seen at the port, not the bridge's own replay
+  pointer.
+* The receiver model takes a beat in the cycle the channel drives it, so
+  a flit whose first beat meets a fall of ``phy_link_up`` that the test
+  forces counts as cut in the model, while the bridge ignores the beat
+  because it samples the link low. CRC_ERR, DUP and SEQ_ERR are therefore
+  not compared in ``model_m1_link_drop``.
+* ``model_m2_reset_reuse`` keeps B idle, because B's LOST_CELLS can be
+  predicted exactly only when no flit of B's can be in its packer at the
+  flush.
 * Line and branch coverage is collected outside this testbench.

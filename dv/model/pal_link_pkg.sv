@@ -49,6 +49,12 @@ package pal_link_pkg;
   // and freed but not yet taken by the die
   localparam int EGRESS_SLACK = 4;
 
+  // Reset hold in cycles, and the cycles either side of its end in which an
+  // INIT_ACK may or may not be noted, because the model sees flits at the port
+  // a cycle or two before the bridge uses them
+  localparam int RESET_HOLD = 4 * PAL_INIT_PERIOD;
+  localparam int HOLD_EDGE = 3;
+
   function automatic bit [31:0] zlib_crc(input raw_t raw, input int first, input int len);
     raw_t shifted;
     shifted = raw >> (8 * first);
@@ -217,6 +223,14 @@ package pal_link_pkg;
     bit answer_due;
     int flushes;
 
+    // Reset hold: cycles since the reset, echoes noted and their cycles
+    int hold_ticks;
+    bit first_init_due;
+    int echo_tick[$];
+    bit [PAL_TAG_W-1:0] echo_tag[$];
+    bit [PAL_TAG_W-1:0] first_tag;
+    int active_ack_inits;
+
     // Registers mirrored by the testbench
     int credit_limit[PAL_CLASSES];
     int rx_alloc[PAL_CLASSES];
@@ -259,6 +273,8 @@ package pal_link_pkg;
     int rewinds_at_wrap;
     int replays;
     bit in_replay;
+    int acks_in_replay;
+    int acks_past_replay;
     int naks_rcvd;
     int nak_flits_sent;
 
@@ -309,6 +325,14 @@ package pal_link_pkg;
       own_tag = 0;
       answer_due = 0;
       peer_known = 0;
+      hold_ticks = 0;
+      first_init_due = 1;
+      crc_err = 0;
+      hdr_err = 0;
+      seq_err = 0;
+      dup = 0;
+      echo_tick.delete();
+      echo_tag.delete();
       tx_resync = 0;
       entry0_next = 0;
       retrains_pending = 0;
@@ -388,8 +412,13 @@ package pal_link_pkg;
     // Per-cycle link events seen at the PHY port
     function void tick(bit in_reset, bit link_up, bit retrain_req);
       if (in_reset) return;
+      if (hold_ticks <= RESET_HOLD + HOLD_EDGE) hold_ticks++;
       case (state)
-        M_DOWN:   if (link_up) enter_init(0);
+        M_DOWN:
+        if (link_up && hold_ticks > RESET_HOLD) begin
+          if (first_init_due) own_tag = echo_until(hold_ticks);
+          enter_init(0);
+        end
         M_INIT:   if (!link_up) state = M_DOWN;
         M_ACTIVE: if (!link_up || retrain_req) enter_retrain(link_up);
         M_RETRAIN: begin
@@ -441,6 +470,30 @@ package pal_link_pkg;
       return n;
     endfunction
 
+    // Last echo noted up to a cycle of the hold, 0 when none
+    function bit [PAL_TAG_W-1:0] echo_until(int tick);
+      bit [PAL_TAG_W-1:0] tag;
+      tag = 0;
+      foreach (echo_tag[i]) if (echo_tick[i] <= tick) tag = echo_tag[i];
+      return tag;
+    endfunction
+
+    // The first INIT after reset carries the last echo of the hold plus one
+    function void check_first_tag(bit [PAL_TAG_W-1:0] tag);
+      bit [PAL_TAG_W-1:0] early;
+      bit [PAL_TAG_W-1:0] late;
+      early = echo_until(RESET_HOLD - HOLD_EDGE) + 1;
+      late  = echo_until(RESET_HOLD + HOLD_EDGE) + 1;
+      if (tag != early && tag != late)
+        fail($sformatf(
+             "first tag after reset %0d, expected %0d (last echo of the hold plus one)", tag, late
+             ));
+      first_init_due = 0;
+      first_tag = tag;
+      tag_unsure = 0;
+      own_tag = tag;
+    endfunction
+
     // Check a flit that this side put on the wire
     function void on_tx(pal_flit f);
       if (state == M_FAILED) fail($sformatf("flit sent in FAILED: %s", f.describe()));
@@ -452,12 +505,18 @@ package pal_link_pkg;
       end
 
       // INIT and INIT_ACK fields
+      if (hold_ticks < RESET_HOLD - HOLD_EDGE)
+        fail($sformatf("%s sent %0d cycles into the reset hold", f.describe(), hold_ticks));
       if (f.is_init()) begin
-        if (f.seq != own_tag && state == M_INIT && !tag_unsure)
+        if (first_init_due) check_first_tag(f.seq);
+        else if (f.seq != own_tag && state == M_INIT && !tag_unsure)
           fail($sformatf("INIT tag %0d, expected %0d", f.seq, own_tag));
         tag_unsure = 0;
         own_tag = f.seq;
-        if (f.cls == PAL_CTRL_INIT_ACK && f.cred[0][PAL_INIT_ACTIVE_BIT]) answer_due = 0;
+        if (f.cls == PAL_CTRL_INIT_ACK && f.cred[0][PAL_INIT_ACTIVE_BIT]) begin
+          answer_due = 0;
+          active_ack_inits++;
+        end
         if (f.cls == PAL_CTRL_INIT) begin
           if (f.ack != 0 || f.cred[0] != 0 || f.cred[1] != 0)
             fail($sformatf("INIT with non-zero fields: %s", f.describe()));
@@ -588,6 +647,12 @@ package pal_link_pkg;
       step = ack + 1 - tx_oldest;
       if (step <= unacked()) begin
         if (step != 0) retrains_pending = 0;
+        if (step != 0 && in_replay) begin
+          bit [PAL_SEQ_W-1:0] pointer_step;
+          pointer_step = tx_last_data + 1 - tx_oldest;
+          acks_in_replay++;
+          if (step > pointer_step) acks_past_replay++;
+        end
         while (tx_oldest != seq_add(
             ack, 1
         )) begin
@@ -637,16 +702,21 @@ package pal_link_pkg;
 
       // INIT handshake
       if (f.is_init()) begin
+        if (first_init_due && f.cls == PAL_CTRL_INIT_ACK && hold_ticks <= RESET_HOLD + HOLD_EDGE) begin
+          echo_tick.push_back(hold_ticks);
+          echo_tag.push_back(f.ack);
+        end
         if (state != M_INIT && state != M_ACTIVE) return RX_INIT;
-        if (f.cls == PAL_CTRL_INIT) begin
+        // An INIT_ACK from a new peer session in ACTIVE counts as its INIT
+        if (f.cls == PAL_CTRL_INIT || (state == M_ACTIVE && f.seq != peer_tag)) begin
           if (state == M_ACTIVE) enter_init(1);
-          prev_peer_tag = peer_tag;
-          peer_tag = f.seq;
+          if (f.seq != peer_tag) prev_peer_tag = peer_tag;
+          peer_tag   = f.seq;
           peer_known = 1;
         end else begin
           if (state == M_INIT) begin
-            prev_peer_tag = peer_tag;
-            peer_tag = f.seq;
+            if (f.seq != peer_tag) prev_peer_tag = peer_tag;
+            peer_tag   = f.seq;
             peer_known = 1;
             if (f.ack == own_tag) begin
               state = M_ACTIVE;

@@ -16,6 +16,9 @@ module tb;
   localparam int RX_LATENCY_MAX = 14;
   localparam int RELINK_MAX = 8;
   localparam int XOFF_BEATS_MAX = 3;
+  localparam int COAL_LATENCY_MAX = 12;
+  localparam int ROUND_TRIP = 2 * (CHAN_DELAY + PAL_FLIT_BEATS);
+  localparam int HANDSHAKE_MAX = 8 * PAL_INIT_PERIOD;
 
   // Flit choice and damage in the channel
   typedef enum int {
@@ -27,7 +30,8 @@ module tb;
     PICK_CREDIT,
     PICK_MIDCELL,
     PICK_SEQ_RANGE,
-    PICK_EOP_ROOM
+    PICK_EOP_ROOM,
+    PICK_INIT_ACK
   } pick_e;
 
   typedef enum int {
@@ -86,6 +90,13 @@ module tb;
     CP_REG_FIRST_WRITE,
     CP_COUNTER_CLEAR_BUSY,
     CP_RANDOM_INIT,
+    CP_BRINGUP_LINK_DROP,
+    CP_RESET_PEER_INIT,
+    CP_HOLD_ECHO,
+    CP_REINIT_AFTER_RESET,
+    CP_DUP_ACK,
+    CP_ACK_IN_REPLAY,
+    CP_ACK_PASSES_REPLAY,
     CP_COUNT
   } cover_e;
 
@@ -235,6 +246,13 @@ module tb;
       bins CP_REG_FIRST_WRITE = {CP_REG_FIRST_WRITE};
       bins CP_COUNTER_CLEAR_BUSY = {CP_COUNTER_CLEAR_BUSY};
       bins CP_RANDOM_INIT = {CP_RANDOM_INIT};
+      bins CP_BRINGUP_LINK_DROP = {CP_BRINGUP_LINK_DROP};
+      bins CP_RESET_PEER_INIT = {CP_RESET_PEER_INIT};
+      bins CP_HOLD_ECHO = {CP_HOLD_ECHO};
+      bins CP_REINIT_AFTER_RESET = {CP_REINIT_AFTER_RESET};
+      bins CP_DUP_ACK = {CP_DUP_ACK};
+      bins CP_ACK_IN_REPLAY = {CP_ACK_IN_REPLAY};
+      bins CP_ACK_PASSES_REPLAY = {CP_ACK_PASSES_REPLAY};
     }
   endgroup
   cg_events cg = new();
@@ -740,6 +758,19 @@ module tb;
   int rx_results[SIDES][RX_CTRL+1];
   longint tx_flits[SIDES];
   int cuts[SIDES];
+  longint last_pick_cycle[SIDES];
+
+  // Session tags: INIT flits and active answers sent, the peer tags each side
+  // heard since the peer's last reset, the INIT_ACKs in flight with whether
+  // their echo had been heard, and the echoes a side got since its reset
+  int init_sent[SIDES];
+  bit [PAL_TAG_W-1:0] init_tag[SIDES];
+  int active_acks[SIDES];
+  bit tag_heard[SIDES][int];
+  bit [63:0] ack_flight[SIDES][$];
+  bit ack_fresh[SIDES][$];
+  int echoes_since_reset[SIDES][$];
+  int stale_handshakes;
 
   // Pick a flit for damage
   function automatic bit pick_match(int d, pal_flit f);
@@ -763,6 +794,9 @@ module tb;
       PICK_MIDCELL: return !f.is_ctrl() && model[d].tx_start_offset != 0;
       PICK_SEQ_RANGE: return !f.is_ctrl() && f.seq >= pick_arg[d] && f.seq <= pick_arg2[d];
       PICK_EOP_ROOM: return !f.is_ctrl() && model[d].tx_completing < PAL_EOP_W;
+      PICK_INIT_ACK:
+      return f.is_init() && f.cls == PAL_CTRL_INIT_ACK &&
+          (pick_arg[d] < 0 || f.cred[0][PAL_INIT_ACTIVE_BIT] == pick_arg[d]);
       default: return 0;
     endcase
     return 0;
@@ -775,6 +809,7 @@ module tb;
     if (pick_mode[d] != PICK_NONE && pick_count[d] != 0 && pick_match(d, f)) begin
       if (pick_count[d] > 0) pick_count[d]--;
       picked[d]++;
+      last_pick_cycle[d] = cycle;
       g = f.copy();
       case (pick_act[d])
         ACT_DROP: drop = 1;
@@ -822,6 +857,36 @@ module tb;
     if (trace) $display("[%0d] %s receives a flit cut short", cycle, side_name[s]);
   endfunction
 
+  // An INIT or INIT_ACK from the peer reaches side s. A handshake must never
+  // complete on an INIT_ACK whose echo the peer had not heard from this side
+  // since this side's last reset.
+  function automatic void note_init_rx(int s, pal_flit f);
+    bit fresh;
+    bit found;
+    fresh = 1;
+    found = 0;
+    tag_heard[s][f.seq] = 1;
+    if (f.cls != PAL_CTRL_INIT_ACK) return;
+    while (ack_flight[1-s].size() > 0 && !found) begin
+      found = (ack_flight[1-s][0] == {f.cred[1], f.cred[0], f.header()});
+      fresh = ack_fresh[1-s][0];
+      void'(ack_flight[1-s].pop_front());
+      void'(ack_fresh[1-s].pop_front());
+    end
+    if (model[s].first_init_due) echoes_since_reset[s].push_back(f.ack);
+    if (found && !fresh && model[s].state == M_INIT && f.ack == model[s].own_tag) begin
+      stale_handshakes++;
+      tb_fail($sformatf(
+              "%s takes INIT_ACK(%0d, echo %0d) as its handshake, sent before %s heard tag %0d",
+              side_name[s],
+              f.seq,
+              f.ack,
+              side_name[1-s],
+              f.ack
+              ));
+    end
+  endfunction
+
   // Receive a whole flit at side s and note what the model made of it
   function automatic void rx_flit(int s, raw_t raw);
     pal_flit f;
@@ -831,6 +896,7 @@ module tb;
     f = new();
     f.unpack(raw);
     was_pending = model[s].nak_pending;
+    if (f.crc_ok() && f.type_ok() && f.is_init()) note_init_rx(s, f);
     result = model[s].on_rx(f, why);
     if (trace)
       $display(
@@ -913,12 +979,17 @@ module tb;
       bit up;
       int r;
       up = link_up[d] && link_up[1-d];
-      r = 1 - d;
+      r  = 1 - d;
+      if (!rst_n[d]) tag_heard[r].delete();
+      if (!rst_n[r]) begin
+        ack_flight[d].delete();
+        ack_fresh[d].delete();
+      end
 
       // Flit assembly and checks at the transmit port
       b.valid = up && rst_n[d] && tx_valid[d];
       b.start = tx_start[d];
-      b.data = tx_data[d];
+      b.data  = tx_data[d];
       if (rst_n[d] && tx_valid[d] && up) begin
         if (tx_start[d]) begin
           if (tx_count[d] != 0)
@@ -967,6 +1038,15 @@ module tb;
           sb[d].note_sent(head);
         end
         if (trace) $display("[%0d] %s sends %s", cycle, side_name[d], f.describe());
+        if (f.is_init()) begin
+          init_sent[d]++;
+          init_tag[d] = f.seq;
+          if (f.cls == PAL_CTRL_INIT_ACK) begin
+            if (f.cred[0][PAL_INIT_ACTIVE_BIT]) active_acks[d]++;
+            ack_flight[d].push_back({f.cred[1], f.cred[0], f.header()});
+            ack_fresh[d].push_back(tag_heard[d].exists(f.ack));
+          end
+        end
         if (!f.is_ctrl() && f.seq == 10'd1023) cover_hit(CP_SEQ_WRAP);
         if (model[d].rewinds != rewinds_before) cover_hit(CP_REWIND);
         if (model[d].rewinds_at_wrap != wraps_before) cover_hit(CP_REWIND_AT_WRAP);
@@ -2209,11 +2289,11 @@ module tb;
     int want;
     read_counter(s, PAL_CNT_LOST_CELLS, value);
     want = lost_expected(s);
-    progress($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want,
-                       want + slack));
+    progress($sformatf(
+             "%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want, want + slack));
     if (value < want || value > want + slack)
-      tb_fail($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want,
-                        want + slack));
+      tb_fail($sformatf(
+              "%s LOST_CELLS %0d, expected %0d to %0d", side_name[s], value, want, want + slack));
     if (value > 0) cover_hit(CP_LOST_CELLS);
   endtask
 
@@ -2446,6 +2526,356 @@ module tb;
     drain();
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Protocol model counterexamples
+  // ---------------------------------------------------------------------------
+
+  // Both ends agree on the session tags, and the model knows them
+  task automatic check_tags();
+    bit [31:0] tags[SIDES];
+    for (int s = 0; s < SIDES; s++) reg_read(s, PAL_REG_TAGS, tags[s]);
+    progress($sformatf(
+             "TAGS: A %08h (own %0d peer %0d valid %0d), B %08h (own %0d peer %0d valid %0d)",
+             tags[0],
+             tags[0][9:0],
+             tags[0][25:16],
+             tags[0][31],
+             tags[1],
+             tags[1][9:0],
+             tags[1][25:16],
+             tags[1][31]
+             ));
+    for (int s = 0; s < SIDES; s++) begin
+      if (!tags[s][31]) tb_fail($sformatf("%s TAGS.PEER_VALID clear in ACTIVE", side_name[s]));
+      if (tags[s][9:0] != tags[1-s][25:16])
+        tb_fail($sformatf(
+                "%s own tag %0d, but %s records peer tag %0d",
+                side_name[s],
+                tags[s][9:0],
+                side_name[1-s],
+                tags[1-s][25:16]
+                ));
+      if (tags[s][9:0] != model[s].own_tag)
+        tb_fail($sformatf(
+                "%s own tag %0d, its last INIT or INIT_ACK carried %0d",
+                side_name[s],
+                tags[s][9:0],
+                model[s].own_tag
+                ));
+    end
+  endtask
+
+  // Stop the sources and wait until every lossless packet has arrived
+  task automatic settle(int limit = 20000);
+    longint start;
+    for (int s = 0; s < SIDES; s++) src_stop[s] = 1;
+    start = cycle;
+    while ((sb[0].owed_lossless() != 0 || sb[1].owed_lossless() != 0) && cycle - start < limit)
+      cycles(50);
+    if (sb[0].owed_lossless() != 0 || sb[1].owed_lossless() != 0)
+      tb_fail($sformatf(
+              "%0d and %0d lossless packets still owed after %0d cycles",
+              sb[0].owed_lossless(),
+              sb[1].owed_lossless(),
+              limit
+              ));
+    cycles(200);
+    for (int s = 0; s < SIDES; s++) src_stop[s] = 0;
+  endtask
+
+  // Forget the LOST_CELLS expectation of a side whose counters were reset
+  function automatic void clear_lost(int s);
+    lost_fixed[s] = 0;
+    lost_open_packet[s].delete();
+    lost_open_index[s].delete();
+  endfunction
+
+  // Take the link down, reset both bridges and raise the link again
+  task automatic restart_both();
+    progress("link down, both bridges reset");
+    for (int s = 0; s < SIDES; s++) link_up[s] <= 0;
+    fork
+      reset_side(0, 20, 0);
+      reset_side(1, 20, 0);
+    join
+    for (int s = 0; s < SIDES; s++) clear_lost(s);
+    cycles(20);
+    for (int s = 0; s < SIDES; s++) link_up[s] <= 1;
+  endtask
+
+  task automatic wait_model_state(int s, link_state_e state, int limit);
+    longint start;
+    start = cycle;
+    while (model[s].state != state && cycle - start < limit) @(posedge clk);
+    if (model[s].state != state)
+      tb_fail($sformatf("%s not in %s after %0d cycles", side_name[s], state.name(), limit));
+  endtask
+
+  // The link falls after one side entered ACTIVE and before the other heard
+  // its active answer. The first side's passive INIT_ACKs are dropped, so the
+  // other side can only complete on the active answer, which the fall loses.
+  task automatic test_model_m1_link_drop();
+    int offsets[3] = '{0, 5, 10};
+    for (int k = 0; k < 6; k++) begin
+      int first;
+      int other;
+      int answers;
+      longint mark;
+      first = k % 2;
+      other = 1 - first;
+      if (k == 0) for (int s = 0; s < SIDES; s++) link_up[s] <= 1;
+      else restart_both();
+      pick_mode[first] = PICK_INIT_ACK;
+      pick_arg[first] = 0;
+      pick_act[first] = ACT_DROP;
+      pick_count[first] = -1;
+      answers = active_acks[first];
+      mark = cycle;
+      while (active_acks[first] == answers && cycle - mark < 2000) @(posedge clk);
+      if (active_acks[first] == answers) begin
+        tb_fail($sformatf("%s never sent its active INIT_ACK", side_name[first]));
+        return;
+      end
+      cycles(offsets[k/2]);
+      pick_mode[first] = PICK_NONE;
+      if (model[first].state == M_ACTIVE && model[other].state == M_INIT)
+        cover_hit(CP_BRINGUP_LINK_DROP);
+      else
+        tb_fail($sformatf(
+                "link drop missed the window: %s in %s, %s in %s",
+                side_name[first],
+                model[first].state.name(),
+                side_name[other],
+                model[other].state.name()
+                ));
+      progress($sformatf(
+               "%s ACTIVE, %s in INIT; link down for %0d cycles, %0d after the active answer",
+               side_name[first],
+               side_name[other],
+               3 + k,
+               offsets[k/2]
+               ));
+      link_loss(3 + k);
+      mark = cycle;
+      wait_both_active(HANDSHAKE_MAX);
+      progress($sformatf(
+               "both ACTIVE %0d cycles after link-up (limit %0d)", cycle - mark, HANDSHAKE_MAX));
+      check_tags();
+
+      // Traffic both ways after the handshake
+      load(0, 40, 4);
+      load(1, 40, 4);
+      cycles(800);
+      settle();
+      load(0, 0);
+      load(1, 0);
+    end
+    drain();
+    check_counters(0, 0, 1);
+    check_counters(1, 0, 1);
+  endtask
+
+  // Reset A shortly after its handshake, with B held in INIT (A's INIT_ACKs
+  // dropped) or ACTIVE, and in the last two cases re-init A at once after
+  // its first INIT
+  task automatic test_model_m2_reset_reuse();
+    int offsets[6] = '{0, 8, 20, 40, 4, 24};
+    for (int k = 0; k < 6; k++) begin
+      bit hold_b;
+      bit reinit;
+      int sent;
+      int newest;
+      bit [PAL_TAG_W-1:0] first;
+      link_state_e b_state;
+      hold_b = (k % 2 == 0);
+      reinit = (k >= 4);
+      if (k == 0) for (int s = 0; s < SIDES; s++) link_up[s] <= 1;
+      else restart_both();
+      load(0, 60, 4);
+      load(1, 0);
+      if (hold_b) begin
+        pick_mode[0]  = PICK_INIT_ACK;
+        pick_arg[0]   = -1;
+        pick_act[0]   = ACT_DROP;
+        pick_count[0] = -1;
+      end
+      wait_model_state(0, M_ACTIVE, 2000);
+      cycles(offsets[k]);
+      b_state = model[1].state;
+      if (b_state == M_INIT) cover_hit(CP_RESET_PEER_INIT);
+      progress($sformatf(
+               "A ACTIVE with tag %0d for %0d cycles, B in %s; resetting A",
+               model[0].own_tag,
+               offsets[k],
+               b_state.name()
+               ));
+      echoes_since_reset[0].delete();
+      pick_mode[0] = PICK_NONE;
+      reset_side(0, 20, 0);
+      clear_lost(0);
+
+      // First INIT after the reset: past every echo that reached A since
+      sent = init_sent[0];
+      while (init_sent[0] == sent && cycle - release_cycle[0] < 400) @(posedge clk);
+      if (init_sent[0] == sent) begin
+        tb_fail("A sent no INIT within 400 cycles of its reset");
+        return;
+      end
+      first  = init_tag[0];
+      newest = 0;
+      for (int i = 0; i < echoes_since_reset[0].size(); i++)
+      if (echoes_since_reset[0][i] > newest) newest = echoes_since_reset[0][i];
+      progress($sformatf(
+               "A's first INIT %0d cycles after the reset carries tag %0d; %0d echoes seen since, newest %0d",
+               cycle - release_cycle[0],
+               first,
+               echoes_since_reset[0].size(),
+               newest
+               ));
+      if (cycle - release_cycle[0] < RESET_HOLD - 2)
+        tb_fail($sformatf("A sent INIT %0d cycles after reset", cycle - release_cycle[0]));
+      for (int i = 0; i < echoes_since_reset[0].size(); i++)
+      if (echoes_since_reset[0][i] >= first)
+        tb_fail($sformatf(
+                "A's first tag %0d is not past echo %0d that reached it after the reset",
+                first,
+                echoes_since_reset[0][i]
+                ));
+      if (first > 1) cover_hit(CP_HOLD_ECHO);
+
+      // Software re-init right after the first INIT: the next tag is one more
+      // Let a second INIT already started at the end of the hold leave first
+      if (reinit) begin
+        cycles(2 * PAL_FLIT_BEATS);
+        sw_reinit(0);
+        sent = cycle;
+        while (init_tag[0] == first && cycle - sent < 200) @(posedge clk);
+        progress($sformatf("A's INIT after the re-init carries tag %0d", init_tag[0]));
+        if (init_tag[0] != first + 1)
+          tb_fail($sformatf("A's tag after the re-init %0d, expected %0d", init_tag[0], first + 1));
+        cover_hit(CP_REINIT_AFTER_RESET);
+      end
+      wait_both_active(HANDSHAKE_MAX + RESET_HOLD);
+      check_tags();
+      cycles(1500);
+      settle();
+      check_lost(0);
+      check_lost(1);
+      load(0, 0);
+      load(1, 0);
+    end
+    drain();
+  endtask
+
+  // A's ack carriers from B are corrupted until A's replay timer fires. With
+  // REFRESH at its maximum only the duplicates can bring the ack back.
+  task automatic test_model_m3_dup_ack();
+    int timer;
+    int value;
+    timer = 300;
+    for (int s = 0; s < SIDES; s++) reg_write(s, PAL_REG_REFRESH, 16'hFFFF);
+    reg_write(0, PAL_REG_REPLAY_TIMER, timer);
+    load(0, 0);
+    load(1, 0);
+    cycles(300);
+    for (int round = 0; round < 3; round++) begin
+      int rewinds;
+      int dups;
+      int replayed;
+      int bound;
+      longint start;
+      rewinds = model[0].rewinds;
+      dups = model[1].dup;
+      pick_mode[1] = PICK_NORMAL;
+      pick_act[1] = ACT_FLIP;
+      pick_count[1] = -1;
+      for (int c = 0; c < 2; c++) begin
+        src_budget[0][c] = 1;
+        set_class_load(0, c, 100, 3 + round);
+      end
+      start = cycle;
+      while (model[0].rewinds == rewinds && cycle - start < 4 * timer) @(posedge clk);
+      pick_mode[1] = PICK_NONE;
+      if (model[0].rewinds == rewinds) begin
+        tb_fail("A's replay timer did not fire");
+        break;
+      end
+      replayed = model[0].unacked();
+      bound = timer + PAL_RST_COAL_BOUND + ROUND_TRIP + COAL_LATENCY_MAX + PAL_FLIT_BEATS * replayed;
+      progress(
+          $sformatf(
+          "round %0d: %0d flits from B corrupted, A replays %0d flits", round, picked[1], replayed
+          ));
+      while (model[0].unacked() != 0 && cycle - last_pick_cycle[1] <= 4 * bound) @(posedge clk);
+      progress($sformatf(
+               "A's flits acked %0d cycles after the last corrupted flit (limit %0d), %0d duplicates at B",
+               cycle - last_pick_cycle[1],
+               bound,
+               model[1].dup - dups
+               ));
+      if (model[0].unacked() != 0 || cycle - last_pick_cycle[1] > bound)
+        tb_fail($sformatf("ack not recovered within %0d cycles", bound));
+      else if (model[1].dup > dups) cover_hit(CP_DUP_ACK);
+      for (int c = 0; c < 2; c++) begin
+        src_rate[0][c]   = 0;
+        src_budget[0][c] = -1;
+      end
+      cycles(500);
+    end
+    read_counter(0, PAL_CNT_TIMER_REPLAY, value);
+    if (value > 0) cover_hit(CP_TIMER_REPLAY);
+    for (int s = 0; s < SIDES; s++) begin
+      int state;
+      read_counter(s, PAL_CNT_RETRAIN, value);
+      if (value != 0) tb_fail($sformatf("%s retrained %0d times", side_name[s], value));
+      link_state(s, state);
+      if (state != PAL_LK_ACTIVE) tb_fail($sformatf("%s in state %0d", side_name[s], state));
+    end
+    drain();
+    check_counters(0);
+    check_counters(1);
+  endtask
+
+  // Short replay timers under load, with B's normal flits held back and then
+  // let through, so acks arrive while A replays
+  task automatic test_model_m4_late_ack();
+    int timers[4] = '{32, 48, 80, 128};
+    int value;
+    reg_write(0, PAL_REG_REPLAY_THRESH, 255);
+    reg_write(1, PAL_REG_COAL_BOUND, 4);
+    load(0, 100, 6);
+    load(1, 10, 2);
+    cycles(500);
+    for (int phase = 0; phase < 4; phase++) begin
+      reg_write(0, PAL_REG_REPLAY_TIMER, timers[phase]);
+      for (int k = 0; k < 8; k++) begin
+        pick_mode[1]  = PICK_NORMAL;
+        pick_act[1]   = ACT_DROP;
+        pick_count[1] = -1;
+        cycles(40 + $urandom_range(120));
+        pick_mode[1] = PICK_NONE;
+        cycles(100 + $urandom_range(200));
+      end
+      progress($sformatf(
+               "REPLAY_TIMER %0d: %0d rewinds so far, %0d acks during a replay, %0d past the replay pointer",
+               timers[phase],
+               model[0].rewinds,
+               model[0].acks_in_replay,
+               model[0].acks_past_replay
+               ));
+    end
+    reg_write(0, PAL_REG_REPLAY_TIMER, PAL_RST_REPLAY_TIMER);
+    read_counter(0, PAL_CNT_TIMER_REPLAY, value);
+    progress($sformatf("A TIMER_REPLAY %0d", value));
+    if (value > 0) cover_hit(CP_TIMER_REPLAY);
+    if (model[0].acks_in_replay > 0) cover_hit(CP_ACK_IN_REPLAY);
+    if (model[0].acks_past_replay > 0) cover_hit(CP_ACK_PASSES_REPLAY);
+    drain();
+    check_counters(0);
+    check_counters(1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -2530,7 +2960,7 @@ module tb;
     cycles(5);
     need_link = !(test_name inside {"credit_only_flit_lost", "nak_lost_wrap", "be_flood_min", "credit_beyond_alloc",
                                     "window_full", "xoff_mid_cell", "init_xoff_hang", "regs", "credit_err",
-                                    "random_init"});
+                                    "random_init", "model_m1_link_drop", "model_m2_reset_reuse"});
     if (need_link) bring_up();
 
     fork
@@ -2562,6 +2992,10 @@ module tb;
           "failed": test_failed();
           "regs": test_regs();
           "random_init": test_random_init();
+          "model_m1_link_drop": test_model_m1_link_drop();
+          "model_m2_reset_reuse": test_model_m2_reset_reuse();
+          "model_m3_dup_ack": test_model_m3_dup_ack();
+          "model_m4_late_ack": test_model_m4_late_ack();
           default: tb_fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -2602,6 +3036,11 @@ module tb;
       "regs":
       need = '{CP_REG_FIRST_WRITE, CP_RESET_FIRST_CYCLE, CP_COUNTER_CLEAR_BUSY, CP_WINDOW_CLAMP};
       "random_init": need = '{CP_RANDOM_INIT};
+      "model_m1_link_drop": need = '{CP_BRINGUP_LINK_DROP, CP_LINK_LOSS};
+      "model_m2_reset_reuse":
+      need = '{CP_RESET_PEER_INIT, CP_HOLD_ECHO, CP_REINIT_AFTER_RESET, CP_PEER_FLUSH};
+      "model_m3_dup_ack": need = '{CP_DUP_ACK, CP_TIMER_REPLAY, CP_DUP};
+      "model_m4_late_ack": need = '{CP_TIMER_REPLAY, CP_ACK_IN_REPLAY, CP_ACK_PASSES_REPLAY};
       default: ;
     endcase
     foreach (need[i])
