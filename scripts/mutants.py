@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
 # Files whose own testbench differs from their unit's
 FILE_TESTS = {
@@ -131,17 +131,23 @@ def read_table():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE) as handle:
-        return [row for row in csv.DictReader(
+        rows = [row for row in csv.DictReader(
             (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    for row in rows:
+        row["note"] = row.get("note") or ""
+    return rows
 
 
-def draw(count, seed):
+def draw(count, seed, kind_only=None):
     """Add count new rows, half control and half data, to the table."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     pool = candidates()
     added = []
-    for kind, share in (("control", count // 2), ("data", count - count // 2)):
+    shares = (("control", count // 2), ("data", count - count // 2))
+    if kind_only:
+        shares = ((kind_only, count),)
+    for kind, share in shares:
         free = [item for item in pool[kind] if tuple(item.split("\t")[1:]) not in taken]
         for item in shuf(free, share, seed):
             unit, path, number = item.split("\t")
@@ -149,7 +155,7 @@ def draw(count, seed):
                 text = handle.read().split("\n")[int(number) - 1]
             operator, new = mutate(text)
             added.append({
-                "id": str(len(rows) + len(added) + 1),
+                "id": str(max([int(r["id"]) for r in rows] + [0]) + len(added) + 1),
                 "unit": unit,
                 "file": path,
                 "line": number,
@@ -158,6 +164,7 @@ def draw(count, seed):
                 "old": text.strip(),
                 "new": new.strip(),
                 "test": FILE_TESTS.get(path, UNITS[unit]),
+                "note": "",
             })
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree.\n")
@@ -178,7 +185,11 @@ def run_one(row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # Follow a line that edits above it have moved, if it is unique
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return row, "line gone"
+        index = found[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -207,9 +218,12 @@ def run(units, jobs):
     survivors = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict in pool.map(run_one, rows):
+            note = row.get("note") or ""
+            accepted = verdict == "survived" and note.split(":")[0] in ("equivalent", "waived")
             print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {verdict}", flush=True)
-            if verdict != "killed":
+                  f"{row['operator']:<16} {verdict}{' (' + note + ')' if accepted else ''}",
+                  flush=True)
+            if verdict != "killed" and not accepted:
                 survivors += 1
     print(f"{len(rows) - survivors} passed, {survivors} failed")
     return 1 if survivors else 0
@@ -221,12 +235,13 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["control", "data"])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.kind)
         return 0
     return run(args.units, args.jobs)
 

@@ -1,0 +1,63 @@
+Mutants
+=======
+
+The table ``dv/mutants.tsv`` lists one-line RTL faults. They are
+deliberate test bugs: each is applied to a copy of the tree under
+``build/mutants/``, never to the design itself, and the test named in its
+row must then fail. ``make mutants`` runs every row in parallel and prints
+one line per mutant and a final count.
+
+How rows are drawn
+------------------
+
+``scripts/mutants.py draw`` lists every line of the units' RTL that one of
+its fixed operators can change (comparison, logic, increment and constant
+faults), splits the lines into control and data by their wording, and draws
+half of each with ``shuf`` from a fixed random source. The reset test and the
+lines of a reset branch are not drawn, and neither are declarations and
+loop headers. The table was committed before the first run, and later
+draws only add rows. A row leaves the table only if it does not build or
+its line is gone. When edits move a line, the runner finds it by its text.
+
+A mutant counts as killed when its test fails in the simulator. A build
+error or a wall-clock time-out is reported on its own and never counts as
+a kill. The test's own cycle watchdog does count.
+
+Rows after the first run
+------------------------
+
+The first run of the 30 drawn rows left nine survivors. They were handled
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Outcome
+   * - 7, 9, 22, 28
+     - These faults are in the cell queue, whose own testbench is
+       ``unit-cell_queue``, but the draw had named the cell-store
+       testbench. With the queue testbench named, all four are killed.
+   * - 5
+     - The branch it changed was redundant: within a flit the beat stage
+       sees a beat every cycle, so the flag it cleared was already clear.
+       The branch was removed, the line is gone and the row left the
+       table. Row 31 was drawn in its place.
+   * - 10
+     - The unit test did not time the silence after reset. ``unit-lnk`` now
+       checks that the first INIT request comes 128 to 130 cycles after
+       reset, and kills it.
+   * - 12
+     - No unit test catches a field take pulsed at a delayed flush, but the
+       top-level test ``reset_a`` does, so the row names ``top-reset_a``.
+   * - 15
+     - Equivalent. Each of the four lane terms adds 6 more, and 24 is 0
+       modulo 8 in the 3-bit sum. Proved with
+       ``eqy -f formal/mutants/m15.eqy -d build/eqy/m15`` after
+       ``make mutants`` (about six minutes, not run in CI).
+   * - 20
+     - Waived. It changes the cell number offered while no bank can take a
+       write. The store's contract leaves ``wr_cell`` undefined while
+       ``wr_ready`` is low, and both users read it only with ``wr_ready``
+       high, so no test can see it. This is the only waiver.
