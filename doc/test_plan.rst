@@ -482,7 +482,7 @@ or are not made:
   at the flush (``lost_cells``, and A at the first flush in ``failed``),
   because flits taken but not yet sent are not seen at the ports. After
   the retrain time-out in ``failed`` the check allows up to two flits of
-  new cells (8) above the prediction.
+  new cells and the partly sent cell (9) above the prediction.
 * Counters are compared with the model in ``smoke``, ``goodput``,
   ``errors``, ``credit_beyond_alloc``, ``oversize``, ``credit_err``,
   ``lost_cells`` (HDR_ERR only) and ``random_init``.

@@ -2283,7 +2283,8 @@ module tb;
   // Compare LOST_CELLS with the cells the model says each flush freed. A
   // flit committed but never sent, because the link stopped under it, is
   // invisible at the ports, so a caller that stopped the link under load
-  // allows its new cells as slack (at most two flits of four new cells).
+  // allows its cells as slack (two flits of four new cells, and the partly
+  // sent cell that the packer frees itself).
   task automatic check_lost(int s, int slack = 0);
     int value;
     int want;
@@ -2447,7 +2448,7 @@ module tb;
     if (egress_beats[1] == 0 || egress_beats[0] + egress_beats[1] == mark)
       tb_fail("no traffic after the re-init");
     drain();
-    check_lost(0, 2 * PAL_NEW_CELLS);
+    check_lost(0, 2 * PAL_NEW_CELLS + 1);
   endtask
 
   // The bridges run from a random state before the first reset
