@@ -45,9 +45,10 @@ as follows.
        The branch was removed, the line is gone and the row left the
        table. Row 31 was drawn in its place.
    * - 10
-     - The unit test did not time the silence after reset. ``unit-lnk`` now
-       checks that the first INIT request comes 128 to 130 cycles after
-       reset, and kills it.
+     - Equivalent. The 8-bit silence count starts at 128, so counting up
+       wraps to 0 after the same 128 cycles as counting down. The unit test
+       now also times the silence (the first INIT request must come 128 to
+       130 cycles after reset), which it did not before.
    * - 12
      - No unit test catches a field take pulsed at a delayed flush, but the
        top-level test ``reset_a`` does, so the row names ``top-reset_a``.
