@@ -196,7 +196,7 @@ Protocol model in the interface specification.
      - high
      - In ACTIVE, an INIT_ACK whose sender tag differs from the recorded
        peer tag is handled as an INIT.
-     - ``model/link.m``
+     - ``model_m1_link_drop``, unit-lnk, ``model/link.m``
    * - 18
      - A bridge is reset shortly after a handshake. Its tags restart, so
        the peer's INIT_ACK, sent to the old incarnation, echoes a tag that
@@ -204,9 +204,9 @@ Protocol model in the interface specification.
        against a peer in a stale session, and an ack frees a cell that
        was never received.
      - high
-     - After reset the bridge holds DOWN for 128 cycles, notes the echo of
-       every INIT_ACK it sees and starts its tags past it.
-     - ``model/link.m``
+     - After reset the bridge stays silent for 128 cycles, notes the echo
+       of every INIT_ACK it sees and starts its tags past it.
+     - ``model_m2_reset_reuse``, unit-lnk, ``model/link.m``
    * - 19
      - The flit that carries an ack is lost and the reverse direction has
        nothing to send. Every replay arrives as a duplicate, which
@@ -215,13 +215,18 @@ Protocol model in the interface specification.
      - medium
      - A duplicate marks the ack as pending, so a control flit carries it
        within COAL_BOUND.
-     - ``model/link.m``
+     - ``model_m3_dup_ack``, unit-coal, ``model/link.m``
    * - 20
      - A replayed flit is taken by the packer and then acked before its
        cells are read. The ack walk frees the cells, and the packer reads
        cells that may already hold new data. The receiver drops the flit
        as a duplicate, but the cell ownership rule is broken.
      - medium
-     - The ack walk holds at the descriptor of a taken replay flit until
-       the packer has read its cells.
-     - ``model/replay.m``
+     - No change was needed in the RTL as built. The packer reads every
+       cell of a taken flit within five cycles of the take, the ack walk
+       frees no cell earlier than five cycles after the ack, and a freed
+       cell can be written again only two cycles after its free. The
+       cell-store checker asserts on every read that the cell is still
+       held.
+     - ``model_m4_late_ack`` (assertion ``a_read_held`` on in every
+       test), ``model/replay.m``

@@ -697,12 +697,13 @@ every entry to INIT (from DOWN, on a flush, or on a software re-init). A
 bridge also records the peer's tag once it learns it, and forgets it on
 every entry to INIT.
 
-After reset the tag is 0, and the bridge holds DOWN for 128 cycles (four
-INIT periods) whatever ``phy_link_up`` does. During the hold it uses no
-received flit, but it notes the echo field of every INIT_ACK with good
-CRCs. When the hold ends, the tag takes the last echo noted, if any, so
-the first INIT after reset carries that echo plus one, or 1 when none
-was seen. The peer may still hold, and echo, a tag of the bridge from
+After reset the tag is 0, and the bridge stays silent for 128 cycles (four
+INIT periods). It enters INIT as usual when ``phy_link_up`` is high, but
+during the silence it sends nothing and uses no received flit, except that
+it notes the echo field of every INIT_ACK with good CRCs. The first INIT
+after reset therefore carries the last echo noted plus one, or 1 when none
+was seen, and it leaves 128 cycles after reset when the link is already
+up. The peer may still hold, and echo, a tag of the bridge from
 before the reset. Without the hold, a new tag could equal that old one,
 and an answer meant for the old session would be taken as a handshake of
 the new one. The hold must outlast a round trip plus one INIT period,
