@@ -42,6 +42,7 @@ module pal_adm_chk (
     input logic [ 11:0] ret_amount,
     // Accounting
     input logic         die_found,
+    input logic         credit_turn,
     input logic [  2:0] die_class,
     input logic [ 95:0] usage,
     input logic [ 95:0] min_prev,
@@ -251,6 +252,13 @@ module pal_adm_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !req_valid && die_qualify != 0 |-> die_found)
   else $error("pal_adm: classes %b qualify for a die credit and none was issued", die_qualify);
 
+  // A cycle given to die credits serves every class that qualifies
+  a_credit_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_turn |-> !req_valid && (die_qualify == 0 || die_found))
+  else $error("pal_adm: a cycle given to die credits issued none with classes %b qualifying",
+              die_qualify);
+
   a_no_grant_on_min_change :
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_now |-> min_seen[grant_c*12+:12] == min_prev[grant_c*12+:12])
@@ -341,6 +349,7 @@ module pal_adm_chk (
   int n_held = 0;
   int n_four_frees = 0;
   int n_be_pair = 0;
+  int n_credit_turn = 0;
   logic be_take_last = 0;
   logic [2:0] be_take_class = 0;
   always_ff @(posedge clk) begin
@@ -360,6 +369,7 @@ module pal_adm_chk (
       if (ret_valid && die_found) n_ret_die <= n_ret_die + 1;
       if (beat_valid && !beat_go) n_held <= n_held + 1;
       if (rp_free_valid == 4'hF) n_four_frees <= n_four_frees + 1;
+      if (credit_turn && die_found) n_credit_turn <= n_credit_turn + 1;
     end
   end
 
@@ -405,6 +415,7 @@ bind pal_adm pal_adm_chk u_pal_adm_chk (
     .ret_valid(ret_valid),
     .ret_amount(rest_now),
     .die_found(u_acct.die_found),
+    .credit_turn(u_acct.credit_turn),
     .die_class(u_acct.die_class),
     .usage({
       u_acct.usage[7],

@@ -130,6 +130,7 @@ module pal_adm (
   // Accounting
   wire req_valid;
   wire req_hold;
+  wire credit_turn;
   wire req_ok;
   wire req_take;
   wire [PAL_LOSSLESS-1:0] cred_avail;
@@ -143,11 +144,13 @@ module pal_adm (
   wire [PAL_TX_CELL_W-1:0] wr_cell;
   wire wr_fire = wr_valid && wr_ready;
 
-  // Admit a beat unless the minimum of its class is changing. The credit
-  // vector is padded to every class, so a best-effort class reads a zero.
-  wire beat_go = beat_valid && !req_hold;
+  // Admit a beat unless the minimum of its class is changing, or it would
+  // ask for a grant in a cycle given to die credits. The credit vector is
+  // padded to every class, so a best-effort class reads a zero.
   wire credited = beat_lossless && cred_avail_all[beat_class];
   wire be_first = !beat_lossless && (beat_state == BE_IDLE);
+  wire beat_go = beat_valid && !req_hold &&
+      !(credit_turn && ((beat_lossless && !credited) || be_first));
   wire be_pass = !beat_lossless && (beat_state == BE_PASS);
 
   assign req_valid = beat_go && ((beat_lossless && !credited) || be_first);
@@ -174,6 +177,7 @@ module pal_adm (
       .req_class       (beat_class),
       .req_be          (!beat_lossless),
       .req_hold        (req_hold),
+      .credit_turn     (credit_turn),
       .req_ok          (req_ok),
       .req_take        (req_take),
       .use_valid       (use_valid),

@@ -12,6 +12,7 @@ module pal_adm_acct (
     req_class,
     req_be,
     req_hold,
+    credit_turn,
     req_ok,
     req_take,
     use_valid,
@@ -46,6 +47,7 @@ module pal_adm_acct (
   input wire [PAL_CLASS_W-1:0] req_class;
   input wire req_be;
   output wire req_hold;
+  output reg credit_turn;
   output wire req_ok;
   input wire req_take;
   input wire use_valid;
@@ -211,6 +213,7 @@ module pal_adm_acct (
   assign req_ok = req_be ? be_ok : take_ok[req_class];
 
   // Pick die credits round robin
+  wire [PAL_LOSSLESS-1:0] die_want;
   wire [PAL_LOSSLESS-1:0] die_req;
   wire [PAL_LOSSLESS-1:0] die_grant;
   wire                    die_found;
@@ -219,7 +222,8 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
       wire die_ok = within_one[g] ? sum_room : share_ok[g];
-      assign die_req[g] = !req_valid && !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
+      assign die_want[g] = !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
+      assign die_req[g] = !req_valid && die_want[g];
       assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
     end
   endgenerate
@@ -234,6 +238,14 @@ module pal_adm_acct (
       .grant      (die_grant),
       .grant_valid(die_found)
   );
+
+  // Give die credits the next cycle after a request blocked one, so a run
+  // of best-effort first beats or beats without credit cannot starve the
+  // lossless classes of credit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_turn <= 1'b0;
+    else credit_turn <= req_valid && (|die_want) && !credit_turn;
+  end
 
   always @(*) begin
     die_class = {PAL_CLASS_W{1'b0}};

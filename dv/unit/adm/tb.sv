@@ -844,6 +844,9 @@ module tb;
     check(u_adm.u_pal_adm_chk.n_four_frees > 0, "no cycle freed four cells of one class");
     check(u_adm.u_pal_adm_chk.n_ret_die > 0, "no return met a die credit");
     check(u_adm.u_pal_adm_chk.n_held > 0, "no beat waited for a minimum change");
+    $display("adm: %0d die credits issued in cycles taken from grant requests",
+             u_adm.u_pal_adm_chk.n_credit_turn);
+    check(u_adm.u_pal_adm_chk.n_credit_turn > 0, "no request ever yielded a cycle to die credits");
     for (int c = 0; c < CLASSES; c++)
     $display(
         "adm: class %0d, %0d beats in, %0d delivered, %0d credits",
