@@ -1851,30 +1851,37 @@ module tb;
     load(0, 80, 5);
     load(1, 30, 4);
     cycles(1000);
-    m_xoff[1][0] <= 1;
-    progress("class 0 held by XOFF at B");
-    fork
-      begin
-        longint start;
-        start = cycle;
-        while (cycle - start < 3000) begin
-          if (model[0].tx_part_cls == 0 && model[0].credit_used(0) >= 4) begin
-            cover_hit(CP_XOFF_MID_CELL);
-            break;
+
+    // Hold class 0 at B until A is caught with a partly sent class 0 cell
+    // and no credit left; the timing depends on the random stimulus, so
+    // the episode is repeated a bounded number of times
+    for (int attempt = 0; attempt < 8 && cover_hits[CP_XOFF_MID_CELL] == 0; attempt++) begin
+      m_xoff[1][0] <= 1;
+      progress($sformatf("class 0 held by XOFF at B, attempt %0d", attempt));
+      fork
+        begin
+          longint start;
+          start = cycle;
+          while (cycle - start < 3000) begin
+            if (model[0].tx_part_cls == 0 && model[0].credit_used(0) >= 4) begin
+              cover_hit(CP_XOFF_MID_CELL);
+              break;
+            end
+            @(posedge clk);
           end
-          @(posedge clk);
         end
-      end
-    join_none
-    mark = egress_beats[1] - egress_class_beats[1][0];
-    cycles(3000);
-    progress($sformatf(
-             "other classes delivered %0d beats while class 0 was held",
-             egress_beats[1] - egress_class_beats[1][0] - mark
-             ));
-    if (egress_beats[1] - egress_class_beats[1][0] - mark < 1000)
-      tb_fail("other classes stalled while class 0 was held mid-cell");
-    m_xoff[1][0] <= 0;
+      join_none
+      mark = egress_beats[1] - egress_class_beats[1][0];
+      cycles(3000);
+      progress($sformatf(
+               "other classes delivered %0d beats while class 0 was held",
+               egress_beats[1] - egress_class_beats[1][0] - mark
+               ));
+      if (egress_beats[1] - egress_class_beats[1][0] - mark < 1000)
+        tb_fail("other classes stalled while class 0 was held mid-cell");
+      m_xoff[1][0] <= 0;
+      cycles(200 + $urandom_range(400));
+    end
     drain();
   endtask
 
