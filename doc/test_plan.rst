@@ -481,8 +481,10 @@ or are not made:
 * LOST_CELLS is predicted exactly only where no flit can be in the packer
   at the flush (``lost_cells``, and A at the first flush in ``failed``),
   because flits taken but not yet sent are not seen at the ports. After
-  the retrain time-out in ``failed`` the check allows up to two flits of
-  new cells and the partly sent cell (9) above the prediction.
+  the retrain time-out in ``failed`` the check allows up to 19 cells above
+  the prediction: two committed but unsent flits of four new cells, the
+  partly sent cell, and the rest of two packets of up to six cells that
+  those flits started, which the flush drops too.
 * Counters are compared with the model in ``smoke``, ``goodput``,
   ``errors``, ``credit_beyond_alloc``, ``oversize``, ``credit_err``,
   ``lost_cells`` (HDR_ERR only) and ``random_init``.

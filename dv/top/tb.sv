@@ -2289,9 +2289,9 @@ module tb;
 
   // Compare LOST_CELLS with the cells the model says each flush freed. A
   // flit committed but never sent, because the link stopped under it, is
-  // invisible at the ports, so a caller that stopped the link under load
-  // allows its cells as slack (two flits of four new cells, and the partly
-  // sent cell that the packer frees itself).
+  // invisible at the ports, and so is the rest of a packet it started,
+  // which the flush also drops. A caller that stopped the link under load
+  // passes that as slack.
   task automatic check_lost(int s, int slack = 0);
     int value;
     int want;
@@ -2455,7 +2455,9 @@ module tb;
     if (egress_beats[1] == 0 || egress_beats[0] + egress_beats[1] == mark)
       tb_fail("no traffic after the re-init");
     drain();
-    check_lost(0, 2 * PAL_NEW_CELLS + 1);
+    // Allow two unsent flits of four new cells, the partly sent cell, and
+    // the rest of two packets of up to six cells that those flits started
+    check_lost(0, 2 * PAL_NEW_CELLS + 1 + 2 * 5);
   endtask
 
   // The bridges run from a random state before the first reset
