@@ -758,9 +758,11 @@ A flush runs on an INIT received in ACTIVE, on a software re-init, and on
 the re-init that leaves FAILED. STATUS.FLUSH is high while it runs.
 
 * Transmit: every unacked flit is dropped and its cells are freed as lost.
-  The packer drops its carry cell and the rest of any packet whose start
-  was already sent, freeing those cells as they arrive up to the
-  end-of-packet cell. All these cells count in LOST_CELLS and set
+  An unacked flit here is every flit that took a sequence number,
+  including one that was committed but never reached the wire because the
+  link stopped. The packer drops its carry cell and the rest of any packet
+  whose start went into such a flit, freeing those cells as they arrive up
+  to the end-of-packet cell. All these cells count in LOST_CELLS and set
   IRQ_STATUS.LOST. Whole packets still queued stay and are sent after the
   handshake. Sequence numbers restart at 0, and the far-end ledger
   restarts with ``S = R = 0`` and the limits sampled on entry to INIT.
