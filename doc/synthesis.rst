@@ -283,8 +283,11 @@ traffic is flowing, and a reset of one bridge alone.
 Results
 -------
 
-The figures below are the last measurement of each target on the RTL in this
-tree. Slack is in ps and area in um2. Synthesis slack is the gated figure,
+The full-design synthesis figures below were measured on the RTL in this
+tree. The per-unit synthesis and layout figures were measured on an
+earlier revision, before the last changes to admission, link control and
+the coalescer, and were not run again on this one. Slack is in ps and area
+in um2. Synthesis slack is the gated figure,
 with the layout estimate. Layout slack is the worst over the WC and BC
 corners after routing.
 
@@ -296,25 +299,25 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 2
+     - 16
    * - Worst path slack before buffering
-     - -287.6
+     - -349.4
    * - Total negative slack before buffering
-     - -18,390
+     - -26,923.9
    * - Cells
-     - 136,330
+     - 136,798
    * - Registers
-     - 23,846
+     - 23,847
    * - Cell area
-     - 87,829.7
+     - 87,805.7
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
 The worst path of the full design runs from the ingress skid buffer into the
-free-pool update of the admission accounting (``u_adm.u_acct``), 47 cells deep.
-It meets the clock by the estimate with almost nothing to spare.
+grant bookkeeping of the admission accounting (``u_adm.u_acct``), 43 cells
+deep. It meets the clock by the estimate with little to spare.
 
 Synthesis of each unit alone (``make synth-units``):
 
