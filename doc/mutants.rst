@@ -17,7 +17,8 @@ half of each with ``shuf`` from a fixed random source. The reset test and the
 lines of a reset branch are not drawn, and neither are declarations and
 loop headers. The table was committed before the first run, and later
 draws only add rows. A row leaves the table only if it does not build or
-its line is gone. When edits move a line, the runner finds it by its text.
+its line is gone. When edits move a line, the runner takes the nearest
+line with the same text.
 
 A mutant counts as killed when its test fails in the simulator. A build
 error or a wall-clock time-out is reported on its own and never counts as

@@ -185,11 +185,13 @@ def run_one(row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that edits above it have moved, if it is unique
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
+        # Follow a line that edits above it have moved: take the nearest
+        # line with the same text, unless two are equally near
+        found = sorted((abs(i - index), i) for i, text in enumerate(lines)
+                       if text.strip() == row["old"])
+        if not found or (len(found) > 1 and found[0][0] == found[1][0]):
             return row, "line gone"
-        index = found[0]
+        index = found[0][1]
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
