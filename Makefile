@@ -107,7 +107,7 @@ model:
 	  echo "model: $$n"; \
 	  rumur --output $(BUILD)/model/$$n.c $$m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$n $(BUILD)/model/$$n.c -lpthread || exit 1; \
-	  $(BUILD)/model/$$n || exit 1; \
+	  timeout 300 $(BUILD)/model/$$n || { echo "model: $$n failed or ran past five minutes"; exit 1; }; \
 	done
 
 # Formal proofs; an undecided or failed proof fails

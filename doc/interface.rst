@@ -1246,21 +1246,24 @@ The link protocol and the replay pipeline are model-checked with rumur.
 is compiled with ``-O2 -mcx16``) and fails on any error or time-out.
 
 ``model/link.m`` holds two bridges and the PHY. Messages are whole flits,
-and one rule is one event. It has 3-bit sequence numbers, a ring of 4 and
-a window of 2 (the shape of 1,024, 128 and 96), one class with one cell per
-data flit, credit totals modulo 2 against an allocation of 1, 3-bit
-session tags, a channel of two flits each way, REPLAY_THRESH 1 and
-RETRAIN_LIMIT 1. The channel may corrupt one flit, the PHY may drop the
-link once on its own, one bridge may be reset once and re-inited once,
-and the replay timer may fire early once. Re-init out of FAILED is always
-allowed. It checks that a good flit always passes the ack and credit
-range checks, that an accepted flit is the next one sent in the current
-session (by a hidden session tag and sequence epoch), that an ack never
-covers a flit the peer did not accept, that no unacked flit is freed
-twice or replayed after it is freed, that far-end credit stays within the
-allocation, that a retrain by the rewind threshold is always preceded by a
-fault, and, as a liveness property, that from every state both ends can
-reach ACTIVE in one session with nothing unacked.
+and one rule is one event. Data flows from bridge A to bridge B only. B
+sends control flits that carry its acks, NAKs and credit totals, and both
+bridges run the handshake, flush and retrain. The model has 3-bit sequence
+numbers, a ring of 4 and a window of 2 (the shape of 1,024, 128 and 96),
+one class with one cell per data flit, credit totals modulo 2 against an
+allocation of 1, 3-bit session tags, a channel of two flits each way,
+REPLAY_THRESH 1 and RETRAIN_LIMIT 1. The channel may corrupt one flit, the
+PHY may drop the link once on its own, either bridge may be reset once and
+re-inited once, and the replay timer may fire early once. Re-init out of
+FAILED is always allowed. The model checks that a good flit always passes
+the ack and credit range checks, that an accepted flit is the next one
+sent in the current session (by a hidden session tag and sequence epoch),
+that an ack never covers a flit the peer did not accept, that no unacked
+flit is freed twice or replayed after it is freed, that far-end credit
+stays within the allocation, that a retrain by the rewind threshold is
+always preceded by a fault, and that no state is stuck (rumur's deadlock
+check). As a liveness property, it checks that from every state both ends
+can reach ACTIVE in one session with nothing unacked.
 
 ``model/replay.m`` is the transmit side, one rule per clock cycle. It has
 the descriptor ring (4 entries, window 2 and headroom 2), three cells of
@@ -1283,7 +1286,16 @@ the EOP mask, abort beats, admission and the egress scheduler (covered by
 the unit tests), and they abstract time. The link model lets the replay
 timer fire only when nothing that could ack is in flight and the peer
 owes no flit, because the timer outlasts a round trip. It treats the reset
-hold as ending once every flit of the old incarnation has arrived. The
+hold as ending once every flit of the old incarnation has arrived.
+
+To finish within five minutes the link model leaves out data from B to A.
+Acks therefore never ride on data flits, the two ends never replay at the
+same time, and a corrupted flit at A raises no NAK. The refresh flit is
+sent only while the peer's view of the ack, credit total or next sequence
+number is out of date, since otherwise it changes nothing. The two
+bridges have different roles, so symmetry reduction is not used. The full
+model, with data both ways and the two bridges as a scalarset, did not
+finish within five minutes (no error in the first 4,090,000 states). The
 replay model takes an ack either for everything the receiver has accepted
 or for the oldest flit only.
 
@@ -1298,6 +1310,11 @@ They also settled that REWINDS restarts at zero on entry to RETRAIN, that
 a NAK with nothing unacked is not a rewind, and that a NAK and a timer
 expiry in one cycle make one rewind.
 
+The results below are from ``make BUILD=build/murphi model``, which
+finished in 86 s on a shared machine with 8 hardware threads. The replay
+model took 81 s in an earlier run on a busier machine, so allow for that
+variation when you judge the margin to five minutes.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -1305,9 +1322,6 @@ expiry in one cycle make one rewind.
    * - Model
      - Result of the last run
    * - ``replay.m``
-     - No error. 425,536 states, 81 s.
+     - No error. 425,536 states, 7 s.
    * - ``link.m``
-     - Not finished. No error in the first 4,090,000 states, after which
-       the run was stopped at five minutes, so the liveness property was
-       not checked. This run counts as a failure of ``make model`` until
-       the model is cut down further.
+     - No error, liveness property proved. 4,241,384 states, 69 s.

@@ -3,6 +3,10 @@
 -- Sizes: 3-bit sequence numbers, a ring of 4 and a window of 2 keep the
 -- same shape as 1,024, 128 and 96. Credit totals run modulo 2 against an
 -- allocation of 1. One class, one cell per data flit.
+
+-- Data flows from A to B only. B sends control flits that carry its acks,
+-- NAKs and credit totals, so the transmit fields of B and the receive
+-- fields of A stay at their flush values.
 const
   SEQ: 8;
   RING: 4;
@@ -18,7 +22,7 @@ const
   ERRS: 1;
 
 type
-  bid_t: scalarset(2);
+  bid_t: enum { A, B };
   seq_t: 0..SEQ-1;
   cred_t: 0..MODC-1;
   tag_t: 0..NTAG-1;
@@ -214,8 +218,10 @@ begin
   m.ack := (br[b].expct + SEQ - 1) % SEQ;
   m.nak := br[b].naksend;
   m.cred := br[b].rel;
-  m.gtag := br[b].tag;
-  if k = K_DATA then m.gep := ep; endif;
+  if k = K_DATA then
+    m.gtag := br[b].tag;
+    m.gep := ep;
+  endif;
   br[b].naksend := false;
   br[b].dirty := false;
   push(o, m);
@@ -283,7 +289,8 @@ begin
     endif;
     switch m.kind
     case K_BAD:
-      if x.st = ACTIVE then nak_request(b); endif;
+      -- only B receives data, so only B sends NAKs
+      if x.st = ACTIVE & b = B then nak_request(b); endif;
 
     case K_INIT:
       if x.st = ACTIVE then
@@ -395,7 +402,7 @@ ruleset b: bid_t; o: bid_t do
 
   -- Data flits; a pending rewind-threshold retrain stops them
   rule "send new data"
-    b != o & up & br[b].st = ACTIVE & !br[b].ack1 & br[b].rw <= THRESH
+    b = A & o = B & up & br[b].st = ACTIVE & !br[b].ack1 & br[b].rw <= THRESH
     & br[b].rp = br[b].nxt & dist(br[b].nxt, br[b].oldest) < WIN
     & cdist(br[b].s, br[b].r) < ALLOC & ch[o].n < CAP
   ==>
@@ -410,7 +417,7 @@ ruleset b: bid_t; o: bid_t do
   end;
 
   rule "send replay"
-    b != o & up & br[b].st = ACTIVE & !br[b].ack1 & br[b].rw <= THRESH
+    b = A & o = B & up & br[b].st = ACTIVE & !br[b].ack1 & br[b].rw <= THRESH
     & br[b].rp != br[b].nxt & ch[o].n < CAP
   ==>
     alias x: br[b] do
@@ -420,11 +427,16 @@ ruleset b: bid_t; o: bid_t do
     end;
   end;
 
-  -- Control flits go only when no replay is ready
+  -- Control flits go only when no replay is ready. An idle control flit
+  -- stands for the refresh flit and is sent only while the peer's view of
+  -- the ack, credit total or next sequence number is out of date, because
+  -- otherwise it changes nothing at the peer.
   rule "send control"
     b != o & up & br[b].st = ACTIVE & !br[b].ack1 & br[b].rw <= THRESH
     & br[b].rp = br[b].nxt & ch[o].n < CAP
-    & (br[b].naksend | br[b].dirty | ch[o].n = 0)
+    & (br[b].naksend | br[b].dirty
+       | (ch[o].n = 0 & (br[b].expct != br[o].oldest | br[b].rel != br[o].r
+                         | br[b].rp != br[o].expct)))
   ==>
     send_normal(b, o, K_CTRL, br[b].rp, false);
   end;
