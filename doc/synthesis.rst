@@ -383,7 +383,9 @@ Synthesis of each unit alone (``make synth-units``):
 
 Layout of each unit (``make pnr``, about 9 minutes on 8 cores). Cells are
 the standard cells after layout, buffers and tap cells included. Every routed
-netlist was proved equal to its RTL.
+netlist was proved equal to its RTL. The adm row was measured again on the
+RTL in this tree (``make pnr-adm``); the other rows are from the earlier
+revision.
 
 .. list-table::
    :header-rows: 1
@@ -399,12 +401,12 @@ netlist was proved equal to its RTL.
      - Equivalence
      - Result
    * - adm
-     - 81,287
+     - 83,191
      - 20
-     - 132,687
-     - 250.7
-     - 16.4
-     - 74,376 of 74,376
+     - 132,454
+     - 195.3
+     - 11.1
+     - 76,056 of 76,056
      - 0
      - Equal
      - PASS
