@@ -137,14 +137,11 @@ check against the source.
 Latest figures
 --------------
 
-The figures below were measured with ``make coverage`` on a copy of the
-repository at commit ``141b000``. That run built the 15 unit testbenches
-in ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others with seed 1) and
-ran the 26 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 4,
-the others with seed 1). 45 of the 46 runs passed. The top-level test
-``failed`` stopped under Verilator with ``A LOST_CELLS 96, expected 87 to
-95``, although the simulator passes it with seed 1, so its data is missing
-and the run as a whole failed.
+The figures below were measured with ``make coverage`` in a clean clone of
+the repository at commit ``39b9a29``, as CI runs it. That run built the 15
+unit testbenches in ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others
+with seed 1) and ran the 30 top-level tests in ``TOP_TESTS`` (``random``
+with seeds 1 to 4, the others with seed 1). All 50 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -159,54 +156,34 @@ and the run as a whole failed.
      - 27/29 (93.1%)
      - 0
    * - ``rtl/adm/pal_adm_acct.v``
-     - 138/138 (100%)
-     - 75/76 (98.7%)
+     - 141/141 (100%)
+     - 77/78 (98.7%)
      - 0
    * - ``rtl/coal/pal_coal.v``
      - 95/96 (99.0%)
      - 40/43 (93.0%)
      - 0
    * - ``rtl/lnk/pal_lnk.v``
-     - 157/163 (96.3%)
-     - 79/82 (96.3%)
+     - 161/165 (97.6%)
+     - 81/83 (97.6%)
      - 2
    * - The other 21 files with points
-     - 1164/1164 (100%)
-     - 493/493 (100%)
+     - 1162/1162 (100%)
+     - 487/487 (100%)
      - 28
    * - Total
-     - 1612/1622 (99.4%)
-     - 714/723 (98.8%)
+     - 1617/1625 (99.5%)
+     - 712/720 (98.9%)
      - 30
 
 Both totals are above the 90% gate and no file is under 90%. The points
-never reached are these:
+never reached are listed in ``build/cov/all/missed.txt`` after a run. In
+the run above they were a best-effort beat meeting a store that is not
+ready (``pal_adm.v``), a best-effort packet limit above the pool size
+(``pal_adm_acct.v``), two classes becoming pending in one cycle and the
+saturation of the coalescing and refresh timers (``pal_coal.v``), and a
+software re-init or peer INIT while the PHY link is down (``pal_lnk.v``).
 
-* ``pal_adm.v``: a best-effort first beat that is admitted while the
-  store is not ready, and a best-effort beat in the pass state while the
-  store is not ready.
-* ``pal_adm_acct.v``: a best-effort packet limit above the pool size.
-* ``pal_coal.v``: two classes becoming pending in the same cycle, and the
-  saturation of the coalescing and refresh timers.
-* ``pal_lnk.v``: a software re-init and an INIT from the peer while the
-  PHY link is down, and an INIT_ACK taken while the link is quiet, which
-  moves the own session tag past the echoed one.
-
-Four required cover points (``CP_FAILED_COUNT``, ``CP_FAILED_TIMEOUT``,
-``CP_FAILED_IRQ`` and ``CP_FAILED_REINIT``) were never hit, because only
-the failing test ``failed`` reaches them. ``CP_HDR_ALLOC``, which the
-plan reports only, was not hit either. Every other cover point of the
-test plan was hit.
-
-Limits
-------
-
-* Verilator starts every variable at zero, not at random, and draws a
-  different random stream from the simulator for the same seed. A run
-  under Verilator is therefore not the same stimulus as the simulator's
-  run with that seed, and a test can pass in one and fail in the other.
-* The figures count lines and arms, not conditions within an expression,
-  so a condition that is only ever false inside a larger ``&&`` is not
-  reported.
-* Points are merged over parameter sets. A line reached in one instance of
-  a module counts as hit for every instance.
+Every required cover point of the test plan was hit. ``CP_HDR_ALLOC``,
+which the plan reports only, was not, because no test programs a credit
+limit above the peer's receive allocation.
