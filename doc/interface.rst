@@ -221,8 +221,14 @@ A grant of ``g`` cells to class ``c`` (``g = 1`` for a die credit,
   before the grant.
 
 At most one grant is made per cycle, and committed and the sum of ``U``
-are exact in every cycle, so every grant sees the frees, grants and MIN
-writes of the cycles before it. A raised MIN never takes cells that other
+are exact in every cycle. A cell free, and a write of MIN, ALPHA or
+CREDIT_CAP, reaches the accounting one cycle after it arrives, and is
+applied to ``U``, committed and the sum of ``U`` together in that cycle.
+A grant therefore sees every grant before it and every free and limit
+write of the cycles before the last one. A MIN change is applied to one
+class per cycle, and that class takes no grant in the cycle it is
+applied. Because a delayed free only withholds room, no grant is ever
+made that the exact rule would refuse. A raised MIN never takes cells that other
 classes hold. It takes effect as shared cells drain, because a class
 within its minimum needs only the sum of ``U`` to stay within 2,048. A
 credited lossless beat always finds a free cell.
@@ -1188,11 +1194,16 @@ order.
    * - Cell write and egress read on one receive bank
      - The write wins, because the PHY cannot be held off. The egress
        skips that cycle or serves another class.
-   * - Die credit and best-effort reservation
-     - One grant per cycle. The order is free, and the loser waits.
+   * - Die credit and a grant request (a best-effort first beat or a
+       lossless beat without credit)
+     - One grant per cycle. The request goes first, but in the cycle after
+       a request has kept a due die credit back, the request waits (its
+       beat is held with ``s_axis_tready`` low) and the credit is issued,
+       so a stream of requests cannot starve die credits.
    * - Grant and cell free, grant and MIN write
-     - The grant sees every free and MIN write of earlier cycles. Within
-       one cycle the order is free, and committed never exceeds 2,048.
+     - The grant sees every free and limit write that arrived two or more
+       cycles earlier. Within one cycle the order is free, and committed
+       never exceeds 2,048.
    * - Ack walk during a rewind
      - Independent. The walk frees flits before ``oldest``, and the
        replay starts at or after ``oldest``.
