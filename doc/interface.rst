@@ -1202,8 +1202,8 @@ order.
        so a stream of requests cannot starve die credits.
    * - Grant and cell free, grant and MIN write
      - The grant sees every free and limit write that arrived two or more
-       cycles earlier. Within one cycle the order is free, and committed
-       never exceeds 2,048.
+       cycles earlier. Within one cycle the order is free, and no grant
+       takes committed past 2,048.
    * - Ack walk during a rewind
      - Independent. The walk frees flits before ``oldest``, and the
        replay starts at or after ``oldest``.
