@@ -283,10 +283,9 @@ traffic is flowing, and a reset of one bridge alone.
 Results
 -------
 
-The full-design synthesis figures below were measured on the RTL in this
-tree. The per-unit synthesis and layout figures were measured on an
-earlier revision, before the last changes to admission, link control and
-the coalescer, and were not run again on this one. Slack is in ps and area
+The synthesis figures below, for the full design and for each unit, were
+measured on the RTL in this tree. The layout figures are marked with the
+revision they were measured on. Slack is in ps and area
 in um2. Synthesis slack is the gated figure,
 with the layout estimate. Layout slack is the worst over the WC and BC
 corners after routing.
@@ -332,17 +331,17 @@ Synthesis of each unit alone (``make synth-units``):
      - Macros
      - Result
    * - adm
-     - 18
-     - -261.5
-     - 45,715
-     - 51,235.0
+     - 29
+     - -259.3
+     - 44,509
+     - 51,142.8
      - 20
      - PASS
    * - pack
-     - 427
-     - 456.2
-     - 17,663
-     - 2,654.8
+     - 447
+     - 516.2
+     - 17,889
+     - 2,672.2
      - 0
      - PASS
    * - rpl
@@ -374,10 +373,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 10
      - PASS
    * - lnk
-     - 447
-     - 317.3
-     - 5,993
-     - 930.7
+     - 466
+     - 313.5
+     - 6,101
+     - 932.7
      - 0
      - PASS
 
