@@ -285,10 +285,9 @@ Results
 
 The synthesis figures below, for the full design and for each unit, were
 measured on the RTL in this tree. The layout figures are marked with the
-revision they were measured on. Slack is in ps and area
-in um2. Synthesis slack is the gated figure,
-with the layout estimate. Layout slack is the worst over the WC and BC
-corners after routing.
+revision they were measured on. Slack is in ps and area in um2. Synthesis
+slack is the gated figure, with the layout estimate. Layout slack is the
+worst over the WC and BC corners after routing.
 
 Synthesis, full design (``make synth``):
 
