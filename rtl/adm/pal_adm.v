@@ -161,9 +161,22 @@ module pal_adm (
       ((be_first && !req_ok) || (beat_state == BE_DROP) || (beat_state == BE_CUT))));
 
   // Cut the packet at its reservation
-  wire [UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
-  wire          rest_zero = rest_now == {UW{1'b0}};
-  wire          beat_eop = beat_last || (!beat_lossless && rest_zero);
+  wire [           UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
+  wire                     rest_zero = rest_now == {UW{1'b0}};
+  wire                     beat_eop = beat_last || (!beat_lossless && rest_zero);
+
+  // Form the reservation left in each best-effort class, and the count after
+  // one more cell, before the beat's class is decoded
+  wire [BE_CLASSES*UW-1:0] class_rest;
+  wire [           UW-1:0] class_rest_less                                       [0:BE_CLASSES-1];
+  genvar r;
+  generate
+    for (r = 0; r < BE_CLASSES; r = r + 1) begin : g_rest
+      wire [UW-1:0] rest = (be_state[r] == BE_IDLE) ? be_max_less : be_rest[r];
+      assign class_rest[r*UW+:UW] = rest;
+      assign class_rest_less[r]   = rest - ONE;
+    end
+  endgenerate
 
   pal_adm_acct u_acct (
       .clk             (clk),
@@ -184,7 +197,7 @@ module pal_adm (
       .use_class       (beat_class),
       .cred_avail      (cred_avail),
       .ret_valid       (ret_valid),
-      .ret_amount      (rest_now),
+      .ret_amount      (class_rest),
       .rp_free_valid   (rp_free_valid),
       .rp_free_class   (rp_free_class),
       .pk_free_valid   (pk_free_valid),
@@ -216,7 +229,7 @@ module pal_adm (
             state_next = BE_PASS;
             rest_next  = rest_now;
           end else begin
-            rest_next = rest_now - ONE;
+            rest_next = class_rest_less[be_index];
             if (beat_last) begin
               ret_valid  = 1'b1;
               state_next = BE_IDLE;
@@ -230,7 +243,7 @@ module pal_adm (
         end
         BE_PASS: begin
           if (wr_ready) begin
-            rest_next = rest_now - ONE;
+            rest_next = class_rest_less[be_index];
             if (beat_last) begin
               ret_valid  = 1'b1;
               state_next = BE_IDLE;

@@ -54,7 +54,7 @@ module pal_adm_acct (
   input wire [PAL_CLASS_W-1:0] use_class;
   output wire [PAL_LOSSLESS-1:0] cred_avail;
   input wire ret_valid;
-  input wire [PAL_COUNT_W-1:0] ret_amount;
+  input wire [(PAL_CLASSES-PAL_LOSSLESS)*PAL_COUNT_W-1:0] ret_amount;
   input wire [RP_FREES-1:0] rp_free_valid;
   input wire [PAL_CLASS_W-1:0] rp_free_class;
   input wire pk_free_valid;
@@ -77,6 +77,19 @@ module pal_adm_acct (
 
   // Alpha of a share equal to the free pool
   localparam [PAL_ALPHA_W-1:0] ALPHA_UNITY = 3'd3;
+
+  // Share threshold of a usage above the minimum
+  function [NW-1:0] need_of;
+    input [OW-1:0] over_value;
+    input [PAL_ALPHA_W-1:0] alpha;
+    reg [NW-1:0] pos_wide;
+    begin
+      if (over_value[OW-1]) pos_wide = {NW{1'b0}};
+      else pos_wide = {{(NW - UW) {1'b0}}, over_value[UW-1:0]};
+      if (alpha >= ALPHA_UNITY) need_of = pos_wide >> (alpha - ALPHA_UNITY);
+      else need_of = pos_wide << (ALPHA_UNITY - alpha);
+    end
+  endfunction
 
   // Accounting state
   reg [UW-1:0] usage[0:PAL_CLASSES-1];
@@ -202,19 +215,29 @@ module pal_adm_acct (
     end
   endgenerate
 
-  // Test a best-effort reservation
-  wire [OW-1:0] req_over = over[req_class];
-  wire [  OW:0] over_be = {req_over[OW-1], req_over} + {2'b00, be_max};
-  wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
-  wire [  UW:0] be_cost = !req_over[OW-1] ? {1'b0, be_max} : over_be[UW:0];
-  wire          be_fit = $signed(free_pool) >= $signed({{(TW - UW - 1) {1'b0}}, be_cost});
-  wire          be_ok = be_within ? sum_be_room : (be_fit && share_ok[req_class]);
+  // Test a best-effort reservation for both classes, so the beat's class
+  // only selects a finished answer
+  wire [BE_CLASSES-1:0] be_ok;
+  generate
+    for (g = 0; g < BE_CLASSES; g = g + 1) begin : g_be_test
+      localparam integer CLS = PAL_LOSSLESS + g;
+      wire [OW-1:0] class_over = over[CLS];
+      wire [  OW:0] over_be = {class_over[OW-1], class_over} + {2'b00, be_max};
+      wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
+      wire [  UW:0] be_cost = !class_over[OW-1] ? {1'b0, be_max} : over_be[UW:0];
+      wire          be_fit = $signed(free_pool) >= $signed({{(TW - UW - 1) {1'b0}}, be_cost});
+      assign be_ok[g] = be_within ? sum_be_room : (be_fit && share_ok[CLS]);
+    end
+  endgenerate
 
-  assign req_ok = req_be ? be_ok : take_ok[req_class];
+  wire be_pick = req_class[0];
+
+  assign req_ok = req_be ? be_ok[be_pick] : take_ok[req_class];
 
   // Pick die credits round robin
   wire [PAL_LOSSLESS-1:0] die_want;
-  wire [PAL_LOSSLESS-1:0] die_req;
+  wire [PAL_LOSSLESS-1:0] die_pick;
+  wire                    die_any;
   wire [PAL_LOSSLESS-1:0] die_grant;
   wire                    die_found;
   reg  [ PAL_CLASS_W-1:0] die_class;
@@ -222,22 +245,28 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
       wire die_ok = within_one[g] ? sum_room : share_ok[g];
-      assign die_want[g] = !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
-      assign die_req[g] = !req_valid && die_want[g];
+      assign die_want[g]   = !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
       assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
     end
   endgenerate
 
+  // Arbitrate on the wanting classes alone and drop the grant under a
+  // request. The pointer moves only when a credit is issued, as it would
+  // with the request folded into the arbiter's inputs, and the pick stays
+  // free of the beat's class.
   pal_rr_arb #(
       .N(PAL_LOSSLESS)
   ) u_die_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (die_req),
-      .advance    (1'b1),
-      .grant      (die_grant),
-      .grant_valid(die_found)
+      .req        (die_want),
+      .advance    (!req_valid),
+      .grant      (die_pick),
+      .grant_valid(die_any)
   );
+
+  assign die_found = die_any && !req_valid;
+  assign die_grant = die_pick & {PAL_LOSSLESS{!req_valid}};
 
   // Give die credits the next cycle after a request blocked one, so a run
   // of best-effort first beats or beats without credit cannot starve the
@@ -317,55 +346,66 @@ module pal_adm_acct (
   wire req_ret = ret_valid && !req_take;
   wire req_changes = req_big || req_one || req_ret;
   wire req_rise = freed_pos[req_class];
-  wire die_rise = freed_pos[die_class];
+  wire die_rise = |(die_pick & freed_pos[PAL_LOSSLESS-1:0]);
+  wire die_less = die_found && die_rise;
 
-  // Reservations and returns concern the best-effort classes alone, so their
-  // committed change is formed for both classes ahead of the class select
-  wire [UW-1:0] rise_be_of[0:BE_CLASSES-1];
-  wire [UW-1:0] fall_ret_of[0:BE_CLASSES-1];
-  generate
-    for (g = 0; g < BE_CLASSES; g = g + 1) begin : g_be_change
-      localparam integer CLS = PAL_LOSSLESS + g;
-      wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[CLS]};
-      wire [  OW:0] over_be_freed = {over[CLS][OW-1], over[CLS]} + {2'b00, be_max} - {2'b00, cut};
-      wire [UW-1:0] top = freed_pos[CLS] ? over_freed[CLS][UW-1:0] : {UW{1'b0}};
-      // Count the reservation above the minimum
-      assign rise_be_of[g] = freed_pos[CLS] ? be_max :
-          over_be_freed[OW] ? {UW{1'b0}} : over_be_freed[UW-1:0];
-      // Limit a return to the part above the minimum
-      assign fall_ret_of[g] = (ret_amount < top) ? ret_amount : top;
-    end
-  endgenerate
-
-  wire [UW-1:0] rise_be = rise_be_of[req_class[0]];
-  wire [UW-1:0] fall_ret = fall_ret_of[req_class[0]];
-
-  // Free pool: the admit-stage event first, then a die credit as a last
-  // choice between two sums, so the late credit decision adds no carry chain
+  // Free pool and usage sum after the frees and minimum changes
   wire [TW-1:0] pool_base = free_pool + {{(TW - KW) {1'b0}}, drop_a} +
       {{(TW - 1) {1'b0}}, drop_b} + {{(TW - UW) {1'b0}}, min_old} +
       {{(TW - UW) {1'b0}}, min_old_pos} + {{(TW - KW) {1'b0}}, min_new_drop} -
       {{(TW - UW) {1'b0}}, min_new} - {{(TW - UW) {1'b0}}, min_new_pos};
-  wire [UW-1:0] pool_rise = req_big ? rise_be : {{(UW - 1) {1'b0}}, req_one && req_rise};
-  wire [UW-1:0] pool_fall = req_ret ? fall_ret : {UW{1'b0}};
-  wire [TW-1:0] pool_req = pool_base + {{(TW - UW) {1'b0}}, pool_fall} -
-      {{(TW - UW) {1'b0}}, pool_rise};
-  wire [TW-1:0] pool_req_less = pool_base + {{(TW - UW) {1'b0}}, pool_fall} -
-      {{(TW - UW) {1'b0}}, pool_rise} - {{(TW - 1) {1'b0}}, 1'b1};
-  wire [TW-1:0] pool_next = (die_found && die_rise) ? pool_req_less : pool_req;
-
-  // Form the usage sum the same way
+  wire [TW-1:0] pool_less = pool_base - {{(TW - 1) {1'b0}}, 1'b1};
   wire [UW-1:0] sum_base = sum_used - sum_frees;
-  reg [UW-1:0] sum_req;
+  wire [UW-1:0] sum_more = sum_base + {{(UW - 1) {1'b0}}, 1'b1};
+  wire [UW-1:0] sum_big = sum_base + be_max;
+
+  // Reservations and returns concern the best-effort classes alone. Both
+  // classes form every total they can lead to, and the beat's class and
+  // events pick one at the end, so no carry chain follows the class decode.
+  wire [TW-1:0] pool_big[0:BE_CLASSES-1];
+  wire [TW-1:0] pool_ret[0:BE_CLASSES-1];
+  wire [TW-1:0] pool_ret_less[0:BE_CLASSES-1];
+  wire [UW-1:0] sum_ret[0:BE_CLASSES-1];
+  wire [UW-1:0] sum_ret_more[0:BE_CLASSES-1];
+  generate
+    for (g = 0; g < BE_CLASSES; g = g + 1) begin : g_be_change
+      localparam integer CLS = PAL_LOSSLESS + g;
+      wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[CLS]};
+      wire [UW-1:0] amount = ret_amount[g*UW+:UW];
+      wire [OW:0] over_be_freed = {over[CLS][OW-1], over[CLS]} + {2'b00, be_max} - {2'b00, cut};
+      wire [UW-1:0] top = freed_pos[CLS] ? over_freed[CLS][UW-1:0] : {UW{1'b0}};
+      // Count the reservation above the minimum
+      wire [UW-1:0] rise = freed_pos[CLS] ? be_max :
+          over_be_freed[OW] ? {UW{1'b0}} : over_be_freed[UW-1:0];
+      // Limit a return to the part above the minimum
+      wire [UW-1:0] fall = (amount < top) ? amount : top;
+      assign pool_big[g] = pool_base - {{(TW - UW) {1'b0}}, rise};
+      assign pool_ret[g] = pool_base + {{(TW - UW) {1'b0}}, fall};
+      assign pool_ret_less[g] = pool_base + {{(TW - UW) {1'b0}}, fall} - {{(TW - 1) {1'b0}}, 1'b1};
+      assign sum_ret[g] = sum_base - amount;
+      assign sum_ret_more[g] = sum_more - amount;
+    end
+  endgenerate
+
+  // Pick the totals. A die credit is issued only in a cycle without a
+  // request, so it meets a return or nothing.
+  reg [TW-1:0] pool_next;
+  reg [UW-1:0] sum_next;
   always @(*) begin
-    if (req_big) sum_req = sum_base + be_max;
-    else if (req_ret) sum_req = sum_base - ret_amount;
-    else if (req_one) sum_req = sum_base + {{(UW - 1) {1'b0}}, 1'b1};
-    else sum_req = sum_base;
+    if (req_big) begin
+      pool_next = pool_big[be_pick];
+      sum_next  = sum_big;
+    end else if (req_ret) begin
+      pool_next = die_less ? pool_ret_less[be_pick] : pool_ret[be_pick];
+      sum_next  = die_found ? sum_ret_more[be_pick] : sum_ret[be_pick];
+    end else if (req_one) begin
+      pool_next = req_rise ? pool_less : pool_base;
+      sum_next  = sum_more;
+    end else begin
+      pool_next = die_less ? pool_less : pool_base;
+      sum_next  = die_found ? sum_more : sum_base;
+    end
   end
-  wire [UW-1:0] sum_req_more = sum_base + {{(UW - 1) {1'b0}}, 1'b1} -
-      (req_ret ? ret_amount : {UW{1'b0}});
-  wire [UW-1:0] sum_next = die_found ? sum_req_more : sum_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,52 +417,69 @@ module pal_adm_acct (
     end
   end
 
-  // Update each class
+  // Update each class. The share threshold of every outcome is formed ahead
+  // of the select, so the shift does not follow the beat's class decode.
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
       wire min_here = min_pick[g];
       wire req_here = req_changes && (req_class == cls);
-      wire die_here = die_found && (die_class == cls);
-      wire one_here = die_here || (req_here && req_one);
+      wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
+      wire [OW-1:0] over_one = over_freed[g] + {{UW{1'b0}}, 1'b1};
+      wire [NW-1:0] need_min = need_of(over_min[g], alpha);
+      wire [NW-1:0] need_freed = need_of(over_freed[g], alpha);
+      wire [NW-1:0] need_one = need_of(over_one, alpha);
       reg [OW-1:0] over_next;
       reg [UW-1:0] usage_next;
+      reg [NW-1:0] need_next;
       wire [UW-1:0] pos_next = over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
-      wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
-      wire [NW-1:0] pos_wide = {{(NW - UW) {1'b0}}, pos_next};
-      wire [NW-1:0] need_next = (alpha >= ALPHA_UNITY) ? (pos_wide >> (alpha - ALPHA_UNITY)) :
-          (pos_wide << (ALPHA_UNITY - alpha));
 
       if (g < PAL_LOSSLESS) begin : g_lossless
+        wire one_here = (die_found && die_pick[g]) || (req_here && req_one);
+
         always @(*) begin
           if (min_here) begin
             over_next  = over_min[g];
             usage_next = usage_freed[g];
+            need_next  = need_min;
           end else if (one_here) begin
-            over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
+            over_next  = over_one;
             usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
+            need_next  = need_one;
           end else begin
             over_next  = over_freed[g];
             usage_next = usage_freed[g];
+            need_next  = need_freed;
           end
         end
       end else begin : g_be
+        wire [UW-1:0] amount = ret_amount[(g-PAL_LOSSLESS)*UW+:UW];
+        wire [OW-1:0] over_big = over_freed[g] + {1'b0, be_max};
+        wire [OW-1:0] over_ret = over_freed[g] - {1'b0, amount};
+        wire [NW-1:0] need_big = need_of(over_big, alpha);
+        wire [NW-1:0] need_ret = need_of(over_ret, alpha);
+
         always @(*) begin
           if (min_here) begin
             over_next  = over_min[g];
             usage_next = usage_freed[g];
+            need_next  = need_min;
           end else if (req_here && req_big) begin
-            over_next  = over_freed[g] + {1'b0, be_max};
+            over_next  = over_big;
             usage_next = usage_freed[g] + be_max;
+            need_next  = need_big;
           end else if (req_here && req_ret) begin
-            over_next  = over_freed[g] - {1'b0, ret_amount};
-            usage_next = usage_freed[g] - ret_amount;
-          end else if (one_here) begin
-            over_next  = over_freed[g] + {{UW{1'b0}}, 1'b1};
+            over_next  = over_ret;
+            usage_next = usage_freed[g] - amount;
+            need_next  = need_ret;
+          end else if (req_here && req_one) begin
+            over_next  = over_one;
             usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
+            need_next  = need_one;
           end else begin
             over_next  = over_freed[g];
             usage_next = usage_freed[g];
+            need_next  = need_freed;
           end
         end
       end
