@@ -63,3 +63,11 @@ as follows.
        write. The store's contract leaves ``wr_cell`` undefined while
        ``wr_ready`` is low, and both users read it only with ``wr_ready``
        high, so no test can see it. This is the only waiver.
+   * - 29
+     - Its line was removed when the best-effort accounting was
+       restructured for timing, so the row left the table. Row 32 was
+       drawn in its place.
+   * - 32
+     - Equivalent. The line takes the smaller of ``over_pos`` and the
+       zero-extended free count, and when the two are equal both arms give
+       the same value.
