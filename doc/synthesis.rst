@@ -297,25 +297,26 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 16
+     - 27
    * - Worst path slack before buffering
-     - -349.4
+     - -236.4
    * - Total negative slack before buffering
-     - -26,923.9
+     - -1,483.1
    * - Cells
-     - 136,798
+     - 138,109
    * - Registers
      - 23,847
    * - Cell area
-     - 87,805.7
+     - 87,971.7
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-The worst path of the full design runs from the ingress skid buffer into the
-grant bookkeeping of the admission accounting (``u_adm.u_acct``), 43 cells
-deep. It meets the clock by the estimate with little to spare.
+The worst path of the full design runs from a class's usage register
+through the minimum-gap and free-pool sums of the admission accounting
+(``u_adm.u_acct``). It meets the clock by the estimate with little to
+spare.
 
 Synthesis of each unit alone (``make synth-units``):
 
@@ -330,10 +331,10 @@ Synthesis of each unit alone (``make synth-units``):
      - Macros
      - Result
    * - adm
-     - 29
-     - -259.3
-     - 44,509
-     - 51,142.8
+     - 35
+     - -203.5
+     - 47,249
+     - 51,364.6
      - 20
      - PASS
    * - pack
