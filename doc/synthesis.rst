@@ -380,11 +380,12 @@ Synthesis of each unit alone (``make synth-units``):
      - 0
      - PASS
 
-Layout of each unit (``make pnr``, about 9 minutes on 8 cores). Cells are
-the standard cells after layout, buffers and tap cells included. Every routed
-netlist was proved equal to its RTL. The adm row was measured again on the
-RTL in this tree (``make pnr-adm``); the other rows are from the earlier
-revision.
+Layout of each unit (``make pnr``, about 9 minutes on 8 cores), measured on
+the RTL in this tree. Cells are the standard cells after layout, buffers and
+tap cells included. Every routed netlist was proved equal to its RTL. The
+admission unit is laid out at 30% core utilization and the others at 40%,
+because at 40% global routing of the admission unit failed on congestion
+beside its register files (``syn/config.mk``).
 
 .. list-table::
    :header-rows: 1
@@ -400,22 +401,22 @@ revision.
      - Equivalence
      - Result
    * - adm
-     - 83,191
+     - 83,308
      - 20
-     - 132,454
-     - 195.3
-     - 11.1
-     - 76,056 of 76,056
+     - 176,832
+     - 321.1
+     - 18.8
+     - 75,008 of 75,008
      - 0
      - Equal
      - PASS
    * - pack
-     - 27,810
+     - 27,488
      - 0
-     - 7,305
-     - 720.5
-     - 24.6
-     - 30,661 of 30,661
+     - 7,350
+     - 719.6
+     - 23.6
+     - 30,361 of 30,361
      - 0
      - Equal
      - PASS
@@ -460,12 +461,12 @@ revision.
      - Equal
      - PASS
    * - lnk
-     - 7,731
+     - 7,836
      - 0
-     - 2,729
-     - 738.2
-     - 27.8
-     - 7,411 of 7,411
+     - 2,734
+     - 788.2
+     - 29.4
+     - 7,516 of 7,516
      - 0
      - Equal
      - PASS

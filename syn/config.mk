@@ -25,6 +25,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
+# The admission unit's 20 macros and its accounting logic congest global
+# routing at 40%, so it is laid out at 30%
+ifeq ($(PNR_TOP),pal_adm)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export CORE_ASPECT_RATIO = 1
