@@ -237,8 +237,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the current RTL (136,358 cells, 23,846
-registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree (138,109 cells,
+23,847 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -247,11 +247,11 @@ registers, 33 macros), seed 1:
    * - Figure
      - Value
    * - Top-level test ``smoke``
-     - PASS, 4,448 cycles, 2,498 cells A to B and 2,519 cells B to A
+     - PASS, 4,448 cycles, 2,484 cells A to B and 2,508 cells B to A
    * - Control outputs unknown in reset
      - None, from the first sampled cycle
    * - Cycles checked after the release
-     - 788
+     - 789
    * - Cycles with an unknown control output
      - 0 on either bridge
    * - Both bridges ACTIVE
