@@ -97,7 +97,8 @@ Pipelines
 The stage counts below are for an unloaded bridge, from the edge at which
 the input is sampled to the edge at which the output is sampled.
 
-Ingress to first PHY beat, 9 cycles (limit 12):
+Ingress to first PHY beat, 10 cycles, and 11 when the beat meets a
+deficit refill or a busy commit (limit 12):
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +112,9 @@ Ingress to first PHY beat, 9 cycles (limit 12):
      - 2
    * - Queue visible in the head cache
      - 1
-   * - Commit (class, slots, EOP, number, descriptor)
+   * - Class choice by deficit round robin
+     - 1
+   * - Commit (slots, EOP, number, descriptor)
      - 1
    * - Cell read request, macro, output register
      - 3
@@ -145,9 +148,11 @@ replay pointer is presented the next cycle, and the packer then takes the
 usual commit, read and output stages (5 cycles), so the replayed flit
 starts 7 cycles after the check, or at the next flit boundary if a flit
 is on the wire. A flit that touches five cells needs a fifth read and can
-start one cycle later. On a retrain the descriptor and first cell are
-fetched while the link is down, so only alignment and output remain when
-``phy_link_up`` rises, within the limit of 8 cycles.
+start one cycle later. On a retrain the replay controller presents the
+oldest unacked descriptor while the link is down, and the packer commits
+it as soon as ``lk_tx_en`` rises with ``phy_link_up``, so the first
+replayed beat leaves 7 or 8 cycles after link-up (limit 8). Its cells are
+not fetched ahead of link-up.
 
 The ack walk frees one descriptor per cycle and up to four cells per
 cycle. A flit takes four cycles on the wire, so the walk keeps up with
