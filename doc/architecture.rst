@@ -97,8 +97,8 @@ Pipelines
 The stage counts below are for an unloaded bridge, from the edge at which
 the input is sampled to the edge at which the output is sampled.
 
-Ingress to first PHY beat, 10 cycles, and 11 when the beat meets a
-deficit refill or a busy commit (limit 12):
+Ingress to first PHY beat, 10 cycles as below, and 11 in the worst case
+that ``make top-latency`` measured (limit 12):
 
 .. list-table::
    :header-rows: 1
