@@ -138,7 +138,7 @@ Latest figures
 --------------
 
 The figures below were measured with ``make coverage`` in a clean clone of
-the repository at commit ``39b9a29``, as CI runs it. That run built the 15
+the repository at commit ``d543303``, as CI runs it. That run built the 15
 unit testbenches in ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others
 with seed 1) and ran the 30 top-level tests in ``TOP_TESTS`` (``random``
 with seeds 1 to 4, the others with seed 1). All 50 runs passed.
@@ -152,12 +152,12 @@ with seeds 1 to 4, the others with seed 1). All 50 runs passed.
      - Branches
      - Excluded
    * - ``rtl/adm/pal_adm.v``
-     - 58/61 (95.1%)
-     - 27/29 (93.1%)
+     - 60/63 (95.2%)
+     - 29/31 (93.5%)
      - 0
    * - ``rtl/adm/pal_adm_acct.v``
-     - 141/141 (100%)
-     - 77/78 (98.7%)
+     - 158/158 (100%)
+     - 81/82 (98.8%)
      - 0
    * - ``rtl/coal/pal_coal.v``
      - 95/96 (99.0%)
@@ -172,8 +172,8 @@ with seeds 1 to 4, the others with seed 1). All 50 runs passed.
      - 487/487 (100%)
      - 28
    * - Total
-     - 1617/1625 (99.5%)
-     - 712/720 (98.9%)
+     - 1636/1644 (99.5%)
+     - 718/726 (98.9%)
      - 30
 
 Both totals are above the 90% gate and no file is under 90%. The points
