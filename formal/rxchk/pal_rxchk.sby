@@ -21,4 +21,5 @@ setundef -zero
 rtl/include/pal_params.vh
 rtl/include/pal_flit.vh
 rtl/rxchk/pal_rxchk_check.v
+formal/rxchk/pal_rxchk_follow.svh
 formal/rxchk/pal_rxchk_fv.sv

@@ -23,4 +23,5 @@ formal/rxchk/pal_crc32_slice_bb.v
 rtl/rxchk/pal_rxchk_beat.v
 rtl/rxchk/pal_rxchk_check.v
 rtl/rxchk/pal_rxchk.v
+formal/rxchk/pal_rxchk_follow.svh
 formal/rxchk/pal_rxchk_unit_fv.sv
