@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 -f dv/gls/cells.f
 -f dv/models/models.f
 dv/model/pal_link_pkg.sv

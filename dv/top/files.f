@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 -f rtl/pal_bridge.f
 -f dv/models/models.f
 dv/checkers/pal_adm_chk.sv

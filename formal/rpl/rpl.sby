@@ -37,6 +37,7 @@ prep -top pal_rpl_fv
 [files]
 rtl/include/pal_params.vh
 rtl/include/pal_flit.vh
+rtl/common/pal_crc32.vh
 rtl/common/pal_ram_1r1w.v
 rtl/rpl/pal_rpl.v
 formal/rpl/pal_rpl_fv.sv

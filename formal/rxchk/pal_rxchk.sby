@@ -20,6 +20,7 @@ setundef -zero
 [files]
 rtl/include/pal_params.vh
 rtl/include/pal_flit.vh
+rtl/common/pal_crc32.vh
 rtl/rxchk/pal_rxchk_check.v
 formal/rxchk/pal_rxchk_follow.svh
 formal/rxchk/pal_rxchk_fv.sv

@@ -19,6 +19,7 @@ setundef -zero
 [files]
 rtl/include/pal_params.vh
 rtl/include/pal_flit.vh
+rtl/common/pal_crc32.vh
 formal/rxchk/pal_crc32_slice_bb.v
 rtl/rxchk/pal_rxchk_beat.v
 rtl/rxchk/pal_rxchk_check.v

@@ -1,3 +1,4 @@
++incdir+rtl/common
 rtl/common/pal_ram_sp.v
 rtl/common/pal_ram_1r1w.v
 rtl/common/pal_crc32_slice.v

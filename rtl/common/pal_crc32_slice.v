@@ -8,7 +8,7 @@ module pal_crc32_slice #(
     output wire [       31:0] crc_out
 );
 
-  `include "pal_flit.vh"
+  `include "pal_crc32.vh"
 
   localparam CRC_W = 32;
   localparam BIT_INDEX_W = 5;

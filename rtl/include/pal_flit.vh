@@ -35,6 +35,4 @@ localparam PAL_INIT_TAG_LSB = 0;
 localparam PAL_INIT_ECHO_LSB = 10;
 localparam PAL_INIT_ACTIVE_BIT = 0;
 
-// zlib CRC-32 (reflected polynomial, preset and final inversion)
-localparam [31:0] PAL_CRC_POLY = 32'hEDB88320;
-localparam [31:0] PAL_CRC_PRESET = 32'hFFFFFFFF;
+`include "pal_crc32.vh"

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 -f rtl/common/common.f
 -f rtl/store/store.f
 -f dv/models/models.f

@@ -1,3 +1,4 @@
 +incdir+rtl/include
++incdir+rtl/common
 -f rtl/common/common.f
 dv/unit/ffs/tb.sv
