@@ -28,6 +28,8 @@ SEEDS_lnk ?= 1 2 3
 SEEDS_random ?= 1 2 3 4
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 
+include flink.mk
+
 .PHONY: all lint test elab model formal mutants clean versions
 
 all: lint test elab
@@ -46,7 +48,8 @@ lint:
 
 # Run every unit and top-level test in parallel, keep going past failures
 TEST_RUNS := $(foreach u,$(UNITS),$(foreach s,$(call seeds_of,$(u)),unit-$(u)-$(s))) \
-             $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top-$(u)-$(s)))
+             $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top-$(u)-$(s))) \
+             $(FL_TEST_RUNS)
 JOBS ?= $(shell nproc)
 
 test:
@@ -64,6 +67,7 @@ test:
 $(BUILD)/test/%.result:
 	@kind=$(word 1,$(subst -, ,$*)); name=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	if [ $$kind = unit ]; then list=dv/unit/$$name/files.f; plus=; \
+	elif [ $$kind = flunit ]; then list=dv/flink/unit/$$name/files.f; plus=; \
 	else list=dv/top/files.f; plus=+test=$$name; fi; \
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
 	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/test/$*.log 2>&1; then \

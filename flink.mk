@@ -1,0 +1,70 @@
+# Flit link build and test
+
+FL_INC := rtl/flink/include
+
+# Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
+FL_UNITS :=
+
+# Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
+FL_TESTS :=
+
+# Fixed seeds, overridable per test as FL_SEEDS_<name>
+fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
+
+FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))
+
+# File list of one unit alone: $(1) unit
+fl_unit_list = +incdir+$(FL_INC) -f rtl/common/common.f -f rtl/flink/$(1)/$(1).f -f dv/models/models.f
+
+.PHONY: flink-lint flink-test flink-elab
+
+ifneq ($(FL_UNITS),)
+lint: flink-lint
+elab: flink-elab
+endif
+
+# Lint each unit as its own top
+flink-lint:
+	@test -n "$(FL_UNITS)" || { echo "flink-lint: no units listed"; exit 1; }
+	@for u in $(FL_UNITS); do \
+	  echo "flink-lint: Verilator -Wall on pal_fl_$$u"; \
+	  verilator --lint-only -Wall lint/waivers.vlt $(call fl_unit_list,$$u) --top-module pal_fl_$$u || exit 1; \
+	  echo "flink-lint: slang on pal_fl_$$u"; \
+	  slang --top pal_fl_$$u -Werror $(call fl_unit_list,$$u) || exit 1; \
+	done
+	@echo "flink-lint: passed"
+
+# Every flit link unit test
+flink-test:
+	@test -n "$(FL_TEST_RUNS)" || { echo "flink-test: no tests listed"; exit 1; }
+	@mkdir -p $(BUILD)/test
+	@rm -f $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS)))
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS)))
+	@pass=$$(cat $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS))) | grep -c '^PASS' || true); \
+	fail=$$(( $(words $(FL_TEST_RUNS)) - pass )); \
+	echo "flink-test: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# One flit link unit test, output to the terminal
+flunit-%:
+	@test -f dv/flink/unit/$*/files.f || { echo "no dv/flink/unit/$*/files.f"; exit 1; }
+	@for s in $(call fl_seeds_of,$*); do \
+	  echo "flunit $* seed $$s"; \
+	  $(call sim_run,dv/flink/unit/$*/files.f,tb,$$s) || exit 1; \
+	done
+
+# Read each unit as synthesis does
+flink-elab:
+	@test -n "$(FL_UNITS)" || { echo "flink-elab: no units listed"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@for u in $(FL_UNITS); do \
+	  echo "+incdir+$(FL_INC)" > $(BUILD)/elab/pal_fl_$$u.f; \
+	  echo "-f rtl/common/common.f" >> $(BUILD)/elab/pal_fl_$$u.f; \
+	  echo "-f rtl/flink/$$u/$$u.f" >> $(BUILD)/elab/pal_fl_$$u.f; \
+	  echo "elab: pal_fl_$$u"; \
+	  $(call elab_run,pal_fl_$$u,$(BUILD)/elab/pal_fl_$$u.f,$(MACRO_MODELS)) > $(BUILD)/elab/pal_fl_$$u.log 2>&1; \
+	  status=$$?; cat $(BUILD)/elab/pal_fl_$$u.log; \
+	  if [ $$status -ne 0 ]; then echo "elab: pal_fl_$$u failed"; exit 1; fi; \
+	  if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_fl_$$u.log; then echo "elab: findings in the pal_fl_$$u log"; exit 1; fi; \
+	done
+	@echo "flink-elab: passed"
