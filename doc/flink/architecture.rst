@@ -379,3 +379,79 @@ least four cycles apart, a read and a write never fall on one bank in the
 same cycle. The payload shares are kept beside the banks in a 128-entry
 register file through ``pal_ram_1r1w``, so the share of the next flit to
 replay is ready before its boundary.
+
+Unit ports
+----------
+
+Each unit has ``clk`` and ``rst_n`` and the ports below, named as in the
+tables above and at the block's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``pal_fl_tx``
+     - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tlast``,
+       ``fk_active``, ``fk_flush``, ``fk_window``, ``fr_unacked``,
+       ``fe_new_take``
+     - ``s_axis_tready``, ``ft_new_valid``, ``ft_new_seq``,
+       ``ft_new_share``, ``ft_beat_valid``, ``ft_beat_idx``,
+       ``ft_beat_seq``, ``ft_beat_data``, ``ft_buffered``,
+       ``ft_ev_framing``
+   * - ``pal_fl_rpl``
+     - ``fk_active``, ``fk_flush``, ``fk_linkup``, ``fk_retrain_start``,
+       ``fk_replay_timer``, ``fk_retrain_thresh``, ``ft_new_seq``,
+       ``ft_new_share``, ``ft_beat_valid``, ``ft_beat_idx``,
+       ``ft_beat_seq``, ``ft_beat_data``, ``fe_new_take``,
+       ``fe_rpl_take``, ``fd_rx_valid``, ``fd_rx_type``, ``fd_rx_ack``,
+       ``fd_rx_nak``, ``fd_rx_nak_first``, ``fd_rx_nak_cnt``
+     - ``fr_rpl_valid``, ``fr_rpl_seq``, ``fr_rpl_share``,
+       ``fr_beat_valid``, ``fr_beat_idx``, ``fr_beat_data``,
+       ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
+       ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
+       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``
+   * - ``pal_fl_enc``
+     - ``fk_active``, ``fk_flush``, ``fk_send_init``,
+       ``fk_send_init_ack``, ``fk_tag``, ``fk_echo``, ``fk_ack_bound``,
+       ``fk_refresh``, ``ft_new_valid``, ``ft_new_seq``,
+       ``ft_new_share``, ``ft_beat_valid``, ``ft_beat_idx``,
+       ``ft_beat_data``, ``fr_rpl_valid``, ``fr_rpl_seq``,
+       ``fr_rpl_share``, ``fr_beat_valid``, ``fr_beat_idx``,
+       ``fr_beat_data``, ``fr_next_tx``, ``fq_ack``, ``fq_nak_valid``,
+       ``fq_nak_kind``, ``fq_nak_first``, ``fq_nak_cnt``
+     - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_tx_data``,
+       ``fe_new_take``, ``fe_rpl_take``, ``fe_nak_take``,
+       ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
+       ``fe_ev_gnak_sent``
+   * - ``pal_fl_dec``
+     - ``phy_rx_valid``, ``phy_rx_flit_start``, ``phy_rx_data``,
+       ``phy_link_up``, ``fr_oldest``, ``fr_next_tx``, ``fq_expected``
+     - ``fd_rx_valid``, ``fd_rx_type``, ``fd_rx_seq``, ``fd_rx_ack``,
+       ``fd_rx_nak``, ``fd_rx_nak_first``, ``fd_rx_nak_cnt``,
+       ``fd_rx_tag``, ``fd_rx_echo``, ``fd_beat_valid``, ``fd_beat_idx``,
+       ``fd_beat_data``, ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``,
+       ``fd_ev_uncorr``, ``fd_ev_crc_err``, ``fd_ev_hdr_err``,
+       ``fd_ev_cut``
+   * - ``pal_fl_rx``
+     - ``fk_active``, ``fk_flush``, ``fk_linkup``, ``fk_nak_retry``,
+       ``fd_rx_valid``, ``fd_rx_type``, ``fd_rx_seq``, ``fd_beat_valid``,
+       ``fd_beat_idx``, ``fd_beat_data``, ``fe_nak_take``
+     - ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tlast``, ``fq_ack``,
+       ``fq_nak_valid``, ``fq_nak_kind``, ``fq_nak_first``,
+       ``fq_nak_cnt``, ``fq_expected``, ``fq_deliver``, ``fq_held``,
+       ``fq_ev_dup``
+
+Receive timing
+--------------
+
+The decoder raises ``fd_rx_valid`` five cycles after the last beat of a
+flit arrives (syndromes, then two cycles of location and correction, then
+two of CRC and header checks), and a passing data flit's beats follow on
+``fd_beat_*`` from that cycle. The receive buffer is eight 256 x 256
+single-port macros arranged as four banks of two, one bank for each beat,
+at row ``seq mod 256``. An in-order flit that finds nothing waiting for
+delivery bypasses the buffer, so its first beat leaves on ``m_axis`` two
+cycles after ``fd_rx_valid``.
