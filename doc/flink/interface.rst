@@ -656,3 +656,550 @@ go on through the next hole.
 At link-up after a retrain the receiver empties its NAK queue and disarms
 a go-back NAK, because the sender goes back by itself, and it keeps E, D,
 H and the bitmap.
+
+Link states
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Behaviour
+   * - DOWN
+     - Entered at reset. Nothing is sent and received flits are not used.
+       Goes to INIT when ``phy_link_up`` is high and the reset hold has
+       ended.
+   * - INIT
+     - Session handshake (below). Only INIT and INIT_ACK are sent, and
+       data and control flits are dropped unused. Goes to DOWN when
+       ``phy_link_up`` falls, and to ACTIVE on an INIT_ACK that echoes the
+       own tag.
+   * - ACTIVE
+     - Traffic. Goes to RETRAIN on a retrain request or a fall of
+       ``phy_link_up``, and to INIT with a flush on a received INIT, on an
+       INIT_ACK with a new peer tag, or on a software re-init.
+   * - RETRAIN
+     - Link down for training. Returns to ACTIVE when ``phy_link_up``
+       rises. Goes to FAILED when the retrain lasts longer than
+       RETRAIN_TIMEOUT.
+   * - FAILED
+     - Nothing is sent and received flits are not used. Left only by a
+       software re-init.
+
+Link bring-up
+~~~~~~~~~~~~~
+
+Every block has a 10-bit session tag. It grows by one, modulo 1,024, on
+every entry to INIT (from DOWN, on a flush or on a software re-init). A
+block also records the peer's tag once it learns it, and forgets it on
+every entry to INIT.
+
+After reset the tag is 0, and the block stays silent for 256 cycles (the
+reset hold). It uses no received flit during the hold, except that it
+notes the ECHO field of every INIT_ACK that passes the code and the CRC.
+It then enters INIT as usual when ``phy_link_up`` is high, and its first
+tag is the last echo noted plus one, or 1 when none was seen. The peer may
+still echo a tag of the block from before the reset, and without the hold
+a new tag could equal it, so that an answer meant for the old session
+would be taken as a handshake of the new one. The hold must outlast a
+round trip plus one INIT period. 256 cycles cover a one-way delay of up to
+112 cycles from one block's ``phy_tx_data`` to the other's ``phy_rx_data``,
+with both pipelines added.
+
+In INIT a block sends a flit every 32 cycles: INIT while it does not know
+the peer's tag, and INIT_ACK (own tag, echo the peer tag, active bit 0)
+once it does. It sends the first one at once on entering INIT, and it
+answers a newly learnt peer tag at the next flit boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Received
+     - State
+     - Action
+   * - INIT(t)
+     - INIT
+     - Record peer = t and send INIT_ACK. Nothing is flushed.
+   * - INIT(t)
+     - ACTIVE
+     - The peer was reset or re-inited. Flush, enter INIT with a new own
+       tag, record peer = t and send INIT_ACK.
+   * - INIT_ACK(t, e, a)
+     - INIT
+     - When e equals the own tag: record peer = t, enter ACTIVE, and when
+       a = 0 send one INIT_ACK(own, t, 1). When e differs: record peer = t
+       and keep sending INIT_ACK, because the peer knows only an older
+       tag.
+   * - INIT_ACK(t, e, a)
+     - ACTIVE
+     - When t differs from the recorded peer tag, the peer has started a
+       new session, so handle it as INIT(t). Otherwise, when e equals the
+       own tag and a = 0, answer with INIT_ACK(own, t, 1). Ignore every
+       other INIT_ACK.
+   * - INIT or INIT_ACK
+     - DOWN, RETRAIN, FAILED
+     - Ignored.
+
+A block enters ACTIVE only on an INIT_ACK that echoes its current tag,
+never on a data or control flit. A peer repeats its INIT every 32 cycles
+until it learns the block's tag. The first of these INITs flushes an
+ACTIVE block and puts it in INIT, and the later ones reach it in INIT,
+where they are only answered. They never reach it in ACTIVE again, because
+the peer sends INIT_ACK from the moment it learns the tag, and the link
+keeps flits in order. The INIT_ACK that puts a block in ACTIVE is an
+answer to its current tag, so two overlapping re-inits cannot leave the
+two ends in different sessions.
+
+Flush
+~~~~~
+
+A flush is a single event. It happens on an INIT received in ACTIVE, on an
+INIT_ACK with a new peer tag in ACTIVE, and on a software re-init from any
+state. Then the block enters INIT with a new own tag when ``phy_link_up``
+is high, or DOWN when it is low.
+
+* Transmit: every transmitted flit that is not acked, and every flit
+  accepted whole or in part from the upper layer and not yet transmitted,
+  is dropped and counted in TX_LOST. The selective FIFO is emptied, the
+  timers restart, the failed-replay count is cleared and numbering
+  restarts at 0. A flit already bound at a boundary still leaves whole,
+  with its old number. The rest of a frame cut by the flush is dropped
+  through its TLAST without counting FRAMING.
+* Receive: every flit held and not yet delivered is dropped and counted
+  in RX_LOST. E, D and H become 0, the bitmap and NAK queue are emptied,
+  a go-back NAK is disarmed and the hole timer restarts. A flit whose
+  first beat has been delivered is completed and not counted.
+* IRQ_STATUS.LOST is set when the flush counts at least one flit in
+  TX_LOST or RX_LOST.
+
+A flit counted lost may still have been delivered at the far end before
+its ack came back, but no flit is ever delivered twice. The flits of the
+old session that the peer sent before its INIT reach the block before the
+INIT, and after the flush the block is in INIT, where data flits are not
+used.
+
+Retrain
+~~~~~~~
+
+In ACTIVE a retrain starts when the failed-replay count exceeds
+RETRAIN_THRESH, when software writes CTRL.RETRAIN, or when
+``phy_link_up`` falls. The handshake is given under PHY. On entry to
+RETRAIN:
+
+* STATUS.RETRAINS grows by one, unless no transmitted flit is unacked, in
+  which case it stays at zero, and the RETRAIN counter counts one;
+* the failed-replay count is cleared.
+
+When a retrain would take STATUS.RETRAINS above RETRAIN_LIMIT, the block
+enters FAILED from ACTIVE instead, raises no ``phy_retrain_req`` and does
+not count RETRAIN. A retrain that lasts more than RETRAIN_TIMEOUT cycles
+from entry to the rise of ``phy_link_up`` also enters FAILED. Either way
+IRQ_STATUS.FAILED is set. STATUS.RETRAINS is cleared by ack progress.
+With the reset values, four retrains without ack progress are made and the
+request for a fifth fails the link.
+
+When ``phy_link_up`` rises, the block returns to ACTIVE. The sender goes
+back to ``oldest`` without counting a failed replay and empties its
+selective FIFO, the receiver empties its NAK queue and keeps E, D, H and
+its bitmap, and the replay and hole timers restart. The first replayed
+flit leaves within 8 cycles of the edge that samples ``phy_link_up``
+high. Flits in the input buffer stay there, and delivery goes on during
+the retrain.
+
+FAILED
+~~~~~~
+
+A failed block sends nothing and uses no received flit, and
+``s_axis_tready`` stays low for first beats. A write of CTRL.REINIT
+flushes and enters INIT when ``phy_link_up`` is high, or DOWN when it is
+low.
+
+Reset
+-----
+
+``rst_n`` low resets the whole block at once. While it is low, and at the
+first rising edge of ``clk`` at which it is high, no port accepts or
+offers a transfer: ``s_axis_tready``, ``m_axis_tvalid``, ``phy_tx_valid``,
+``phy_retrain_req``, ``pready`` and ``irq`` are low, and the receive side
+takes no beat. Call that first edge E1.
+
+After reset the link is DOWN with tag 0 and no peer tag, every sequence
+number is 0, the ack is 1,023, every buffer and queue is empty, every
+register holds its reset value and every counter is zero.
+
+An access in the first cycle after reset sees that state:
+
+* an APB access whose setup cycle ends at E1 completes at the next edge,
+  reads reset values, and a write in it takes effect;
+* ``s_axis_tready`` stays low until the link is ACTIVE;
+* received flits are used for nothing but the echo noting of the reset
+  hold, and with ``phy_link_up`` high the link enters INIT and sends its
+  first INIT 256 cycles after E1.
+
+Reset of one block
+~~~~~~~~~~~~~~~~~~
+
+When block A is reset while its peer B is ACTIVE, the following happens.
+
+#. A stops sending at once, so a flit A had on the wire is cut short and
+   B drops it as cut. B sees no flits, its replay timer expires, and B may
+   request retrains. If A stays in reset long enough for B to exceed
+   RETRAIN_LIMIT, B enters FAILED and needs a software re-init.
+#. After the reset hold A enters INIT and sends INIT.
+#. B, ACTIVE, takes the INIT as a peer reset and flushes. B's unacked
+   flits and its input buffer count in TX_LOST, and A's flits that B held
+   undelivered count in RX_LOST.
+#. The handshake completes and both blocks carry traffic again, numbered
+   from 0.
+
+The upper layer of A sees the reset as follows, and must act on it:
+
+* a flit that A was delivering on ``m_axis`` ends without its TLAST, and
+  the upper layer discards it;
+* ``s_axis_tready`` is low from the reset until A is ACTIVE again;
+* if the upper layer was in the middle of a flit, it may send the rest of
+  that flit after the reset. A takes those beats as a short frame,
+  discards them and counts FRAMING, and takes the next flit whole;
+* every flit handed to A before the reset is delivered at B at most once,
+  and A keeps no record of which. The upper layer resends what it needs
+  by its own protocol.
+
+Latency
+-------
+
+With the link ACTIVE, the window open, the input buffer empty and nothing
+else to send but control flits, the first PHY beat of a flit leaves at
+most 10 cycles after its first upper beat, when the upper layer sends the
+four beats on consecutive cycles. The count runs from the edge at which
+beat 0 transfers on ``s_axis`` to the edge at which ``phy_tx_flit_start``
+of that flit is sampled. The bound holds when a control flit takes the
+boundary while the flit arrives.
+
+With nothing waiting for delivery, the first beat of a data flit that
+passes its checks in order is delivered at most 12 cycles after its last
+PHY beat, counted from the edge that samples the last beat on
+``phy_rx_data`` to the edge at which its first ``m_axis`` beat is
+sampled.
+
+After a retrain of up to 2,000 cycles, the first replayed flit leaves
+within 8 cycles of the edge that samples ``phy_link_up`` high.
+
+Registers
+---------
+
+The register block is an APB slave with a 12-bit byte address and 32-bit
+data. ``pready`` is high in every cycle out of reset, so an access takes
+a setup cycle and one access cycle. An address that is not in the tables
+below, including one with ``paddr[1:0]`` not zero, returns ``pslverr``
+high and read data zero, and a write to it changes nothing. A write to a
+read-only register or field is ignored without an error. Bits not named
+in a register read as zero.
+
+A write takes effect at the clock edge that ends its access phase, and
+the hardware uses the new value from the next cycle on. A timer expires in
+the first cycle in which its count is at or above its bound, so a bound
+lowered below a running count expires at once. A read returns the value at
+the start or at the end of the setup cycle, which is free, so a register
+that hardware changes in that cycle may read either way.
+
+Control and settings
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 18 10 8 40
+
+   * - Address
+     - Name
+     - Fields
+     - Reset
+     - Access
+     - Notes
+   * - 0x000
+     - CTRL
+     - 0 REINIT, 1 RETRAIN
+     - 0
+     - W, reads 0
+     - Write one to start. REINIT flushes and restarts link bring-up from
+       any state and is the only way out of FAILED. RETRAIN requests a
+       retrain and acts only in ACTIVE. When both are written at once,
+       REINIT wins.
+   * - 0x004
+     - STATUS
+     - 2:0 STATE, 4 LINK_UP, 5 RETRAIN_REQ, 15:8 REWINDS,
+       23:16 RETRAINS
+     - 0
+     - RO
+     - STATE is 0 DOWN, 1 INIT, 2 ACTIVE, 3 RETRAIN, 4 FAILED. LINK_UP and
+       RETRAIN_REQ mirror ``phy_link_up`` and ``phy_retrain_req``.
+       REWINDS is the failed-replay count and RETRAINS the retrains since
+       the last ack progress. Both stop at 255.
+   * - 0x008
+     - IRQ_STATUS
+     - 0 FAILED, 1 LOST, 2 FRAMING
+     - 0
+     - W1C
+     - Set by hardware events (see Interrupt). Write one to clear a bit.
+   * - 0x00C
+     - IRQ_ENABLE
+     - 2:0, as IRQ_STATUS
+     - 0
+     - RW
+     -
+   * - 0x010
+     - WINDOW
+     - 7:0
+     - 128
+     - RW
+     - Window in flits. A written value of 0 becomes 1, and one above 128
+       becomes 128.
+   * - 0x014
+     - REPLAY_TIMER
+     - 15:0
+     - 1024
+     - RW
+     - Replay timer in cycles.
+   * - 0x018
+     - NAK_RETRY
+     - 15:0
+     - 320
+     - RW
+     - Hole timer bound in cycles. It should be below REPLAY_TIMER.
+   * - 0x01C
+     - ACK_BOUND
+     - 15:0
+     - 32
+     - RW
+     - Cycles an ack change or a NAK may wait for a flit before a control
+       flit carries it.
+   * - 0x020
+     - REFRESH
+     - 15:0
+     - 1024
+     - RW
+     - Cycles without a data or control flit after which a control flit
+       is sent.
+   * - 0x024
+     - RETRAIN_THRESH
+     - 7:0
+     - 8
+     - RW
+     - A retrain is requested when REWINDS exceeds this value.
+   * - 0x028
+     - RETRAIN_LIMIT
+     - 7:0
+     - 4
+     - RW
+     - FAILED is entered when a retrain would take RETRAINS above this
+       value.
+   * - 0x02C
+     - RETRAIN_TIMEOUT
+     - 19:0
+     - 8192
+     - RW
+     - FAILED is entered when a retrain lasts longer than this many
+       cycles.
+   * - 0x030
+     - TAGS
+     - 9:0 LOCAL, 25:16 PEER, 31 PEER_VALID
+     - 0
+     - RO
+     - Own session tag, the peer's tag last recorded, and whether a peer
+       tag has been recorded since the own tag last changed.
+   * - 0x034
+     - TX_SEQ
+     - 9:0 OLDEST, 25:16 NEXT
+     - 0
+     - RO
+     - The sender's ``oldest`` and ``next``.
+   * - 0x038
+     - RX_SEQ
+     - 9:0 EXPECTED, 25:16 DELIVER
+     - 0
+     - RO
+     - The receiver's E and D.
+
+The clamp of WINDOW compares the whole 32-bit written value. Every other
+field keeps the low bits of the written value that fit its width.
+
+Counters
+~~~~~~~~
+
+Counter ``i`` is a 32-bit register at 0x100 + 4i, reset to zero. It
+counts up by the number of events in a cycle and wraps modulo 2^32. A
+write of any value clears it. When a write and an increment fall in the
+same cycle, the counter holds that increment afterwards. The counters of
+the receive checks count in every link state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 6 18 68
+
+   * - Address
+     - Index
+     - Name
+     - Counts
+   * - 0x100
+     - 0
+     - CORR_BYTES
+     - Bytes corrected in flits that passed the code, up to 4 a flit.
+   * - 0x104
+     - 1
+     - CORR_FLITS
+     - Flits that passed the code with at least one byte corrected.
+   * - 0x108
+     - 2
+     - UNCORR
+     - Uncorrectable flits.
+   * - 0x10C
+     - 3
+     - CRC_ERR
+     - Flits that failed the CRC after correction.
+   * - 0x110
+     - 4
+     - HDR_ERR
+     - Flits with an impossible header.
+   * - 0x114
+     - 5
+     - CUT
+     - Received flits cut short.
+   * - 0x118
+     - 6
+     - DUP
+     - Duplicate data flits dropped.
+   * - 0x11C
+     - 7
+     - SNAK_SENT
+     - Flits sent with a selective NAK.
+   * - 0x120
+     - 8
+     - GNAK_SENT
+     - Flits sent with a go-back NAK.
+   * - 0x124
+     - 9
+     - SNAK_RCVD
+     - Selective NAKs used.
+   * - 0x128
+     - 10
+     - GNAK_RCVD
+     - Go-back NAKs used.
+   * - 0x12C
+     - 11
+     - REPLAYED
+     - Flits replayed, selective and go-back.
+   * - 0x130
+     - 12
+     - TIMER_REWIND
+     - Go-backs started by the replay timer.
+   * - 0x134
+     - 13
+     - RETRAIN
+     - Entries to RETRAIN.
+   * - 0x138
+     - 14
+     - TX_LOST
+     - Flits dropped on the transmit side by a flush.
+   * - 0x13C
+     - 15
+     - RX_LOST
+     - Held flits dropped undelivered by a flush.
+   * - 0x140
+     - 16
+     - FRAMING
+     - Upper-layer frames discarded.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high in the cycle after any bit of IRQ_STATUS AND IRQ_ENABLE is
+set, and low in the cycle after none is. The status bits are set by
+these events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 78
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - FAILED
+     - The link enters FAILED.
+   * - 1
+     - LOST
+     - A flush counts at least one flit in TX_LOST or RX_LOST.
+   * - 2
+     - FRAMING
+     - An upper-layer frame is discarded.
+
+A hardware set wins over a write-one-to-clear of the same bit in the same
+cycle.
+
+Collisions
+----------
+
+Where two requests meet on one resource in one cycle, the outcome is as
+follows. Where the order is free, a test must accept either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Meeting
+     - Outcome
+   * - Ack and NAK in one flit
+     - The ack is applied first, then the NAK. A selective range is
+       trimmed against the new ``oldest``, and a go-back starts from it.
+       Ack progress clears the failed-replay count before the go-back
+       counts, so the count is 1 afterwards.
+   * - A selective NAK for a range partly acked
+     - Only the unacked part is replayed. A range wholly acked is dropped
+       and replays nothing.
+   * - Go-back while a selective replay runs
+     - A flit already bound is sent. The selective FIFO is emptied and
+       the go-back replays from ``oldest``.
+   * - Selective NAK while a go-back runs
+     - Queued, and served after the go-back, trimmed against ``oldest``
+       then.
+   * - Go-back NAK and replay timer expiry
+     - One go-back, counted in GNAK_RCVD.
+   * - Ack progress and replay timer expiry
+     - The ack wins. The timer restarts and there is no go-back.
+   * - Ack passing the replay pointer
+     - The pointer moves up to ``oldest``. A replayed flit already bound
+       is sent.
+   * - Retrain during a replay
+     - The flit on the wire finishes or is lost with the link. At link-up
+       the sender goes back to ``oldest`` without counting it, and the
+       selective FIFO is emptied.
+   * - Link-up fall and retrain request
+     - One retrain.
+   * - Flush with flits in the input buffer
+     - Each whole or partial flit counts one in TX_LOST. The rest of a
+       partial frame is dropped through its TLAST without FRAMING.
+   * - Flush with a flit in mid-delivery
+     - The flit is delivered whole and not counted lost. Every other held
+       flit counts one in RX_LOST.
+   * - Flush with a flit bound on transmit
+     - The flit leaves whole.
+   * - Flush and a flit that passes its checks in the same cycle
+     - The flit is dropped and not counted lost.
+   * - Peer INIT and software re-init in one cycle
+     - One flush and one new own tag. The peer tag is recorded.
+   * - Software re-init and retrain request
+     - The re-init wins.
+   * - Missing run or hole timer and a full NAK queue whose head leaves
+       in the same cycle
+     - The order is free. The run is either queued or turns into a
+       go-back.
+   * - APB write and hardware increment of a counter
+     - The counter holds the increment after the write.
+   * - APB write-one-to-clear and hardware set of an interrupt bit
+     - The bit stays set.
+   * - APB write and hardware use of a register
+     - The hardware uses the new value from the next cycle on.
+   * - New flit start during a received flit
+     - The old flit is cut short and dropped (CUT). The new one is
+       received.
