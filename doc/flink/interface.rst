@@ -366,7 +366,7 @@ and payload byte ``i`` equal to ``i`` for ``i`` from 0 to 235.
      - bytes 248 to 255: ``3e 8b cc 0f c0 69 a4 4f``
 
 An INIT flit with tag 1 (header ``0x0000008000200000``, every other byte
-up to 243 zero) has CRC ``0x08DF681D`` and parity bytes
+up to 243 zero) has CRC ``0x0868DF1D`` and parity bytes
 ``80 7c 45 18 1d a3 0d 10``. These CRC values are zlib's ``crc32``.
 
 CRC
