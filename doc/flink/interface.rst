@@ -625,7 +625,9 @@ the queue is full, the receiver drops every queued range and arms a
 go-back NAK instead. While a go-back NAK is armed, newly missing runs are
 not queued, because the go-back covers them, and the hole timer still
 runs. The armed go-back leaves with the next data or control flit bound,
-with NAK_FIRST = E and NAK_CNT = 0, and disarms.
+with NAK_FIRST = E and NAK_CNT = 0, and disarms. When E has reached H by
+then, nothing is known missing, and the go-back is disarmed without being
+sent.
 
 The NAK at the head of the queue is trimmed against E before it is sent:
 numbers below E are removed, and a range with nothing left is dropped. A
@@ -636,12 +638,15 @@ sent NAK counts SNAK_SENT or GNAK_SENT.
 Hole timer
 ~~~~~~~~~~
 
-While H is ahead of E (E is known to be missing), a hole timer runs in
+While E is missing and a later flit is held, a hole timer runs in
 ACTIVE. It restarts from zero whenever E moves, when it fires, and on
-entry to ACTIVE. When it has run NAK_RETRY cycles it fires and queues a
-selective NAK for E alone (count 1), under the same queue rules as a
-missing run. This recovers a lost NAK or a lost replay without a go-back.
-NAK_RETRY should be above the NAK round trip and below REPLAY_TIMER.
+entry to ACTIVE. When it has run NAK_RETRY cycles it fires and queues the
+run from E up to the first held flit as a missing run, under the rules
+above (a selective NAK of up to 15 numbers, or else a go-back). This
+recovers a lost NAK or a lost replay without a go-back. When the flits
+after E were lost as well, nothing is held, and the sender's replay timer
+recovers them. NAK_RETRY should be above the NAK round trip and below
+REPLAY_TIMER.
 
 Delivery
 ~~~~~~~~
