@@ -318,9 +318,10 @@ Link control
      - all
      - 1
      - Pulse: flush. Every unit drops its flits and restarts its numbering
-       at 0 in the next cycle. The units report what they held on
-       ``ft_buffered``, ``fr_unacked`` and ``fq_held`` in the cycle of
-       the pulse.
+       at 0 in the next cycle, except that a flit already taken by the
+       encoder still streams its beats and a flit in mid-delivery is
+       completed. The units report what they held on ``ft_buffered``,
+       ``fr_unacked`` and ``fq_held`` in the cycle of the pulse.
    * - ``fk_linkup``
      - rpl, rx
      - 1
