@@ -3,12 +3,13 @@
 FL_INC := rtl/flink/include
 
 # Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
-FL_UNITS :=
+FL_UNITS := lnk
 
 # Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
-FL_TESTS := dec enc
+FL_TESTS := dec enc lnk
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
+FL_SEEDS_lnk ?= 1 2 3
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))

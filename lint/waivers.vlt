@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/pal_ram_1r1w.v" -match "*rd_row_d
 // Link control takes the receive checker's whole signal set, but a normal
 // flit never moves the link state, so rc_normal_valid is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/pal_lnk.v" -match "*rc_normal_valid*"
+
+// Link control reads only the sender-active bit of an INIT_ACK's SEQ field,
+// bit 0. The other bits are zero by the flit format and are not judged.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/lnk/pal_fl_lnk.v" -match "*fd_rx_seq*"
