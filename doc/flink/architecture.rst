@@ -151,7 +151,7 @@ Replay controller
      - Beats of the flit taken by ``fe_rpl_take``, on the four cycles after
        the take, as ``ft_beat_*``.
    * - ``fr_unacked``
-     - tx
+     - tx, lnk
      - 8
      - Transmitted flits not yet acked (0 to 128).
    * - ``fr_oldest``
@@ -331,12 +331,16 @@ Link control
    * - ``fk_retrain_start``
      - rpl
      - 1
-     - Pulse: a retrain was requested. The failed-replay count is cleared.
+     - Pulse: the link entered RETRAIN, on a request or on a fall of
+       ``phy_link_up``. The failed-replay count is cleared.
    * - ``fk_send_init``, ``fk_send_init_ack``
      - enc
      - 1 each
      - Send an INIT or INIT_ACK at the next boundary. Held until the
-       matching ``fe_*_sent`` pulse.
+       matching ``fe_*_sent`` pulse, except that a request falls when
+       the state leaves INIT and ACTIVE, when the peer tag becomes known
+       (INIT), and for one cycle when ``fk_tag``, ``fk_echo`` or
+       ``fk_active`` changes under it. Never both at once.
    * - ``fk_tag``, ``fk_echo``
      - enc
      - 10, 10
@@ -444,6 +448,24 @@ tables above and at the block's ports.
        ``fq_nak_valid``, ``fq_nak_kind``, ``fq_nak_first``,
        ``fq_nak_cnt``, ``fq_expected``, ``fq_deliver``, ``fq_held``,
        ``fq_ev_dup``
+   * - ``pal_fl_lnk``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``,
+       ``phy_link_up``, ``phy_retrain_ack``, ``fd_rx_valid``,
+       ``fd_rx_type``, ``fd_rx_seq``, ``fd_rx_tag``, ``fd_rx_echo``,
+       ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``, ``fd_ev_uncorr``,
+       ``fd_ev_crc_err``, ``fd_ev_hdr_err``, ``fd_ev_cut``,
+       ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
+       ``fe_ev_gnak_sent``, ``ft_buffered``, ``ft_ev_framing``,
+       ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
+       ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
+       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``,
+       ``fq_expected``, ``fq_deliver``, ``fq_held``, ``fq_ev_dup``
+     - ``prdata``, ``pready``, ``pslverr``, ``irq``, ``phy_retrain_req``,
+       ``fk_state``, ``fk_active``, ``fk_flush``, ``fk_linkup``,
+       ``fk_retrain_start``, ``fk_send_init``, ``fk_send_init_ack``,
+       ``fk_tag``, ``fk_echo``, ``fk_window``, ``fk_replay_timer``,
+       ``fk_retrain_thresh``, ``fk_nak_retry``, ``fk_ack_bound``,
+       ``fk_refresh``
 
 Receive timing
 --------------
@@ -456,3 +478,48 @@ single-port macros arranged as four banks of two, one bank for each beat,
 at row ``seq mod 256``. An in-order flit that finds nothing waiting for
 delivery bypasses the buffer, so its first beat leaves on ``m_axis`` two
 cycles after ``fd_rx_valid``.
+
+Link control
+------------
+
+Link control is ``pal_fl_lnk`` (states, tags, retrain) with the register
+block ``pal_fl_lnk_regs`` (APB, settings, counters, interrupt) below it.
+Every output is a register, except ``fk_tag`` and ``fk_echo``, which are
+the tag registers themselves, and ``prdata`` and ``pslverr``, which are
+captured in the APB setup cycle. The next state is formed in one cycle
+from the received INIT or INIT_ACK, ``phy_link_up``, ``fr_retrain_req``
+and the APB write strobe of CTRL, so a CTRL write moves the state at the
+edge that ends its access phase.
+
+The reset hold and the repeat window are down-counters of 256 cycles. The
+window is loaded by a flush for a new peer session in ACTIVE and cleared
+by every other flush and every entry to INIT. While it runs, an INIT with
+the recorded peer tag is only answered.
+
+The INIT and INIT_ACK requests follow an owed flag for each kind. A sent
+pulse clears the flag only while the request is up and its content does
+not change in that cycle, and a request whose content changes under it
+falls for one cycle before it rises again. A request therefore never
+rises in a cycle right after one in which the encoder could have bound it
+with the old content, and a sent pulse always belongs to the content then
+requested. This holds whether the encoder gives the pulse in the bind
+cycle or in the next one, as the contract states.
+
+On a retrain the state becomes RETRAIN at once, which drops
+``fk_active``, so the encoder binds no more flits. The last flit bound in
+ACTIVE leaves the PHY by the fifth cycle in RETRAIN, and
+``phy_retrain_req`` rises in the sixth. The retrain timer counts cycles in
+RETRAIN from zero and fails the link when it reaches RETRAIN_TIMEOUT.
+
+The counters are 17 registers of 32 bits, each with its own adder. The
+flush's lost counts are added in the cycle of ``fk_flush`` from
+``fr_unacked`` plus ``ft_buffered`` and from ``fq_held``, and RETRAIN in
+the cycle of ``fk_retrain_start``. ``irq`` is registered from the next
+values of IRQ_STATUS and IRQ_ENABLE.
+
+The bound checker (``dv/flink/checkers/pal_fl_lnk_chk.sv``) asserts the
+APB ready rule, the legal state transitions, entry to ACTIVE only on an
+INIT_ACK echoing the own tag, a flush only on a re-init or a new peer
+session, the retrain handshake order and the request rules above. The
+unit test ``flunit-lnk`` drives the unit through its ports against a
+model of these rules and a peer model on a channel with delay.

@@ -233,8 +233,8 @@ and a new flit start that cut it begins a new flit. Beats with
 
 The retrain handshake is the bridge's:
 
-#. The block stops starting flits and, once the flit on the wire has ended,
-   raises ``phy_retrain_req``. It enters RETRAIN.
+#. The block enters RETRAIN, which stops it starting flits, and once the
+   flit on the wire has ended it raises ``phy_retrain_req``.
 #. The PHY drops ``phy_link_up`` at both ends and raises
    ``phy_retrain_ack`` at the requesting end.
 #. The block drops ``phy_retrain_req`` in the cycle after it samples
@@ -683,12 +683,14 @@ Link states
        own tag.
    * - ACTIVE
      - Traffic. Goes to RETRAIN on a retrain request or a fall of
-       ``phy_link_up``, and to INIT with a flush on a received INIT, on an
-       INIT_ACK with a new peer tag, or on a software re-init.
+       ``phy_link_up``, or to FAILED when that retrain would pass
+       RETRAIN_LIMIT. A peer that starts a new session makes the block
+       flush and answer, and the block stays ACTIVE. A software re-init
+       flushes and goes to INIT.
    * - RETRAIN
      - Link down for training. Returns to ACTIVE when ``phy_link_up``
-       rises. Goes to FAILED when the retrain lasts longer than
-       RETRAIN_TIMEOUT.
+       rises after the handshake. Goes to FAILED when the retrain lasts
+       longer than RETRAIN_TIMEOUT.
    * - FAILED
      - Nothing is sent and received flits are not used. Left only by a
        software re-init.
@@ -697,26 +699,31 @@ Link bring-up
 ~~~~~~~~~~~~~
 
 Every block has a 10-bit session tag. It grows by one, modulo 1,024, on
-every entry to INIT (from DOWN, on a flush or on a software re-init). A
-block also records the peer's tag once it learns it, and forgets it on
-every entry to INIT.
+every entry to INIT (from DOWN or on a software re-init) and on every
+flush for a new peer session in ACTIVE. A block also records the peer's
+tag once it learns it, and forgets it on every entry to INIT.
 
 After reset the tag is 0, and the block stays silent for 256 cycles (the
-reset hold). It uses no received flit during the hold, except that it
-notes the ECHO field of every INIT_ACK that passes the code and the CRC.
-It then enters INIT as usual when ``phy_link_up`` is high, and its first
-tag is the last echo noted plus one, or 1 when none was seen. The peer may
-still echo a tag of the block from before the reset, and without the hold
-a new tag could equal it, so that an answer meant for the old session
-would be taken as a handshake of the new one. The hold must outlast a
-round trip plus one INIT period. 256 cycles cover a one-way delay of up to
-112 cycles from one block's ``phy_tx_data`` to the other's ``phy_rx_data``,
-with both pipelines added.
+reset hold), from edge E1 to edge E1 + 255 (see Reset). It uses no
+received flit during the hold, except that it notes the ECHO field of
+every INIT_ACK that passes the code and the CRC. It then enters INIT as
+usual when ``phy_link_up`` is high, at edge E1 + 256 at the earliest, and
+its first tag is the last echo noted plus one, or 1 when none was seen.
+TAGS.LOCAL reads 0 until then. The peer may still echo a tag of the block
+from before the reset, and without the hold a new tag could equal it, so
+that an answer meant for the old session would be taken as a handshake of
+the new one. The hold must outlast a round trip plus one INIT period. 256
+cycles cover a one-way delay of up to 112 cycles from one block's
+``phy_tx_data`` to the other's ``phy_rx_data``, with both pipelines added.
+A software re-init during the hold flushes and leaves the block in DOWN
+until the hold has ended.
 
 In INIT a block sends a flit every 32 cycles: INIT while it does not know
 the peer's tag, and INIT_ACK (own tag, echo the peer tag, active bit 0)
-once it does. It sends the first one at once on entering INIT, and it
-answers a newly learnt peer tag at the next flit boundary.
+once it does. It asks for the first one at the edge that enters INIT, and
+for the next ones at every 32nd edge after that while it stays in INIT.
+It answers a newly learnt or changed peer tag at the next flit boundary,
+and it never sends INIT with a tag after an INIT_ACK with that tag.
 
 .. list-table::
    :header-rows: 1
@@ -727,11 +734,16 @@ answers a newly learnt peer tag at the next flit boundary.
      - Action
    * - INIT(t)
      - INIT
-     - Record peer = t and send INIT_ACK. Nothing is flushed.
+     - Record peer = t, and send INIT_ACK when t was not known. Nothing is
+       flushed.
    * - INIT(t)
      - ACTIVE
-     - The peer was reset or re-inited. Flush, enter INIT with a new own
-       tag, record peer = t and send INIT_ACK.
+     - When t equals the recorded peer tag and arrives inside the repeat
+       window (below), it repeats the INIT already acted on: answer with
+       INIT_ACK(own, t, 1) and flush nothing. Otherwise the peer has
+       started a new session: flush, renew the own tag, record peer = t,
+       stay ACTIVE and send INIT_ACK(own, t, 1) at the next boundary,
+       ahead of every flit of the new session.
    * - INIT_ACK(t, e, a)
      - INIT
      - When e equals the own tag: record peer = t, enter ACTIVE, and when
@@ -741,30 +753,50 @@ answers a newly learnt peer tag at the next flit boundary.
    * - INIT_ACK(t, e, a)
      - ACTIVE
      - When t differs from the recorded peer tag, the peer has started a
-       new session, so handle it as INIT(t). Otherwise, when e equals the
-       own tag and a = 0, answer with INIT_ACK(own, t, 1). Ignore every
-       other INIT_ACK.
+       new session: flush, renew the own tag, record peer = t, stay ACTIVE
+       and send INIT_ACK(own, t, 1). Otherwise, when e equals the own tag
+       and a = 0, answer with INIT_ACK(own, t, 1). Ignore every other
+       INIT_ACK.
    * - INIT or INIT_ACK
      - DOWN, RETRAIN, FAILED
      - Ignored.
 
-A block enters ACTIVE only on an INIT_ACK that echoes its current tag,
-never on a data or control flit. A peer repeats its INIT every 32 cycles
-until it learns the block's tag. The first of these INITs flushes an
-ACTIVE block and puts it in INIT, and the later ones reach it in INIT,
-where they are only answered. They never reach it in ACTIVE again, because
-the peer sends INIT_ACK from the moment it learns the tag, and the link
-keeps flits in order. The INIT_ACK that puts a block in ACTIVE is an
-answer to its current tag, so two overlapping re-inits cannot leave the
-two ends in different sessions.
+A block enters ACTIVE from INIT only on an INIT_ACK that echoes its
+current tag, never on a data or control flit. The INIT_ACK that puts a
+block in ACTIVE is an answer to its current tag, so two overlapping
+re-inits cannot leave the two ends in different sessions.
+
+A peer repeats its INIT every 32 cycles until it learns the block's tag,
+so on a long channel several INITs of one peer session are in flight when
+the first arrives. With a one-way delay of 60 cycles, a peer that was
+reset sends INIT at cycles 0, 32, 64 and 96 before the first answer can
+reach it. The first of these flushes an ACTIVE block, which answers at
+once and starts its new session. The others are repeats, and each is
+answered and flushes nothing, so the block never counts lost a flit of
+the new session that the peer will deliver, and no stale ack releases a
+flit that the peer dropped.
+
+The repeat window lasts 256 cycles from the flush that acted on a peer
+tag. Every INIT of one peer session reaches the block within a round trip
+plus an INIT period of the first, which the reset hold bounds at 256
+cycles, so every repeat falls inside the window. A peer reset that keeps
+its old tag (both ends of a first session after power-up have tag 1, and
+a peer reset while ACTIVE sees no echo in its hold) sends its INIT only
+after a hold of its own, so that INIT falls outside the window and
+flushes. An ACTIVE block that entered ACTIVE from INIT has no window
+open, because every INIT of the peer's session reaches it before the
+INIT_ACK that completes the handshake, and the link keeps flits in order.
+Every INIT it receives in ACTIVE is therefore a new peer session.
 
 Flush
 ~~~~~
 
-A flush is a single event. It happens on an INIT received in ACTIVE, on an
-INIT_ACK with a new peer tag in ACTIVE, and on a software re-init from any
-state. Then the block enters INIT with a new own tag when ``phy_link_up``
-is high, or DOWN when it is low.
+A flush is a single event. It happens on a new peer session in ACTIVE (an
+INIT or INIT_ACK as in the table above), after which the block stays
+ACTIVE, and on a software re-init from any state, after which the block
+enters INIT when ``phy_link_up`` is high and the reset hold has ended, or
+DOWN otherwise. ``fk_flush`` is high in the cycle after the edge that
+decided it, and the lost flits are counted in that cycle.
 
 * Transmit: every transmitted flit that is not acked, and every flit
   accepted whole or in part from the upper layer and not yet transmitted,
@@ -777,50 +809,64 @@ is high, or DOWN when it is low.
   in RX_LOST. E, D and H become 0, the bitmap and NAK queue are emptied,
   a go-back NAK is disarmed and the hole timer restarts. A flit whose
   first beat has been delivered is completed and not counted.
+* Link: STATUS.RETRAINS is cleared.
 * IRQ_STATUS.LOST is set when the flush counts at least one flit in
   TX_LOST or RX_LOST.
 
 A flit counted lost may still have been delivered at the far end before
 its ack came back, but no flit is ever delivered twice. The flits of the
-old session that the peer sent before its INIT reach the block before the
-INIT, and after the flush the block is in INIT, where data flits are not
-used.
+peer's old session reach the block before the peer's INIT, because the
+link keeps flits in order. The peer sends no data or control flit of its
+new session before it has the block's INIT_ACK, and that INIT_ACK leaves
+ahead of every flit of the block's new session.
 
 Retrain
 ~~~~~~~
 
 In ACTIVE a retrain starts when the failed-replay count exceeds
 RETRAIN_THRESH, when software writes CTRL.RETRAIN, or when
-``phy_link_up`` falls. The handshake is given under PHY. On entry to
+``phy_link_up`` falls. The handshake is given under PHY. The block enters
+RETRAIN at the edge that samples the request or the low ``phy_link_up``,
+and from then on starts no flit. When it asked for the retrain and
+``phy_link_up`` has stayed high, it raises ``phy_retrain_req`` in its
+sixth cycle in RETRAIN, after the last flit it bound in ACTIVE has left.
+When ``phy_link_up`` falls first, it raises no request. On entry to
 RETRAIN:
 
 * STATUS.RETRAINS grows by one, unless no transmitted flit is unacked, in
-  which case it stays at zero, and the RETRAIN counter counts one;
+  which case it becomes zero;
+* the RETRAIN counter counts one, at the end of the first cycle in
+  RETRAIN;
 * the failed-replay count is cleared.
 
 When a retrain would take STATUS.RETRAINS above RETRAIN_LIMIT, the block
 enters FAILED from ACTIVE instead, raises no ``phy_retrain_req`` and does
 not count RETRAIN. A retrain that lasts more than RETRAIN_TIMEOUT cycles
-from entry to the rise of ``phy_link_up`` also enters FAILED. Either way
-IRQ_STATUS.FAILED is set. STATUS.RETRAINS is cleared by ack progress.
-With the reset values, four retrains without ack progress are made and the
-request for a fifth fails the link.
+from entry to the rise of ``phy_link_up`` also enters FAILED: the block
+enters FAILED at the end of its cycle RETRAIN_TIMEOUT + 1 in RETRAIN,
+unless it returns to ACTIVE at that edge. Either way IRQ_STATUS.FAILED is
+set. STATUS.RETRAINS is cleared by ack progress and by a flush. With the
+reset values, four retrains without ack progress are made and the request
+for a fifth fails the link.
 
-When ``phy_link_up`` rises, the block returns to ACTIVE. The sender goes
-back to ``oldest`` without counting a failed replay and empties its
-selective FIFO, the receiver empties its NAK queue and keeps E, D, H and
-its bitmap, and the replay and hole timers restart. The first replayed
-flit leaves within 8 cycles of the edge that samples ``phy_link_up``
-high. Flits in the input buffer stay there, and delivery goes on during
-the retrain.
+The block returns to ACTIVE at the first edge that samples
+``phy_link_up`` high, ``phy_retrain_req`` low and ``phy_retrain_ack`` low
+after it has seen ``phy_link_up`` low in RETRAIN. The sender goes back to
+``oldest`` without counting a failed replay and empties its selective
+FIFO, the receiver empties its NAK queue and keeps E, D, H and its
+bitmap, and the replay and hole timers restart. The first replayed flit
+leaves within 8 cycles of the edge that samples ``phy_link_up`` high.
+Flits in the input buffer stay there, and delivery goes on during the
+retrain.
 
 FAILED
 ~~~~~~
 
 A failed block sends nothing and uses no received flit, and
-``s_axis_tready`` stays low for first beats. A write of CTRL.REINIT
-flushes and enters INIT when ``phy_link_up`` is high, or DOWN when it is
-low.
+``s_axis_tready`` stays low for first beats. A ``phy_retrain_req`` still
+high when the block fails stays high until the PHY acknowledges it. A
+write of CTRL.REINIT flushes and enters INIT when ``phy_link_up`` is high,
+or DOWN when it is low.
 
 Reset
 -----
@@ -841,8 +887,8 @@ An access in the first cycle after reset sees that state:
   reads reset values, and a write in it takes effect;
 * ``s_axis_tready`` stays low until the link is ACTIVE;
 * received flits are used for nothing but the echo noting of the reset
-  hold, and with ``phy_link_up`` high the link enters INIT and sends its
-  first INIT 256 cycles after E1.
+  hold, and with ``phy_link_up`` high the link enters INIT at edge
+  E1 + 256 and asks for its first INIT at that edge.
 
 Reset of one block
 ~~~~~~~~~~~~~~~~~~
@@ -853,12 +899,15 @@ When block A is reset while its peer B is ACTIVE, the following happens.
    B drops it as cut. B sees no flits, its replay timer expires, and B may
    request retrains. If A stays in reset long enough for B to exceed
    RETRAIN_LIMIT, B enters FAILED and needs a software re-init.
-#. After the reset hold A enters INIT and sends INIT.
-#. B, ACTIVE, takes the INIT as a peer reset and flushes. B's unacked
-   flits and its input buffer count in TX_LOST, and A's flits that B held
-   undelivered count in RX_LOST.
-#. The handshake completes and both blocks carry traffic again, numbered
-   from 0.
+#. After the reset hold A enters INIT and sends INIT, every 32 cycles
+   until B's answer reaches it.
+#. B, ACTIVE, takes the first INIT as a new peer session and flushes, even
+   when A's new tag equals its old one, because that INIT arrives outside
+   B's repeat window. B's unacked flits and its input buffer count in
+   TX_LOST, and A's flits that B held undelivered count in RX_LOST. B
+   stays ACTIVE and answers, and A's later INITs are only answered.
+#. A enters ACTIVE on B's INIT_ACK, and both blocks carry traffic again,
+   numbered from 0.
 
 The upper layer of A sees the reset as follows, and must act on it:
 
@@ -931,7 +980,8 @@ Control and settings
      - Write one to start. REINIT flushes and restarts link bring-up from
        any state and is the only way out of FAILED. RETRAIN requests a
        retrain and acts only in ACTIVE. When both are written at once,
-       REINIT wins.
+       REINIT wins. The state changes at the edge that ends the access
+       phase, and the flush follows in the next cycle.
    * - 0x004
      - STATUS
      - 2:0 STATE, 4 LINK_UP, 5 RETRAIN_REQ, 15:8 REWINDS,
@@ -941,7 +991,7 @@ Control and settings
      - STATE is 0 DOWN, 1 INIT, 2 ACTIVE, 3 RETRAIN, 4 FAILED. LINK_UP and
        RETRAIN_REQ mirror ``phy_link_up`` and ``phy_retrain_req``.
        REWINDS is the failed-replay count and RETRAINS the retrains since
-       the last ack progress. Both stop at 255.
+       the last ack progress or flush. Both stop at 255.
    * - 0x008
      - IRQ_STATUS
      - 0 FAILED, 1 LOST, 2 FRAMING
@@ -1119,8 +1169,11 @@ the receive checks count in every link state.
 Interrupt
 ~~~~~~~~~
 
-``irq`` is high in the cycle after any bit of IRQ_STATUS AND IRQ_ENABLE is
-set, and low in the cycle after none is. The status bits are set by
+``irq`` is driven from a flip-flop and is high in exactly the cycles in
+which some bit is set in both IRQ_STATUS and IRQ_ENABLE. A status bit is
+set at the edge that ends the cycle of its event, so ``irq`` rises in the
+next cycle when the bit is enabled, and it follows a write of IRQ_ENABLE
+or IRQ_STATUS from the cycle after the access. The status bits are set by
 these events:
 
 .. list-table::
@@ -1132,10 +1185,12 @@ these events:
      - Set when
    * - 0
      - FAILED
-     - The link enters FAILED.
+     - The link enters FAILED (set at the end of its first cycle in
+       FAILED).
    * - 1
      - LOST
-     - A flush counts at least one flit in TX_LOST or RX_LOST.
+     - A flush counts at least one flit in TX_LOST or RX_LOST (set at the
+       end of the cycle of the flush).
    * - 2
      - FRAMING
      - An upper-layer frame is discarded.
@@ -1193,9 +1248,21 @@ follows. Where the order is free, a test must accept either order.
    * - Flush and a flit that passes its checks in the same cycle
      - The flit is dropped and not counted lost.
    * - Peer INIT and software re-init in one cycle
-     - One flush and one new own tag. The peer tag is recorded.
+     - One flush and one new own tag. The peer tag is recorded, and the
+       block enters INIT and sends INIT_ACK.
    * - Software re-init and retrain request
      - The re-init wins.
+   * - A new peer session and a retrain request in one cycle
+     - The flush wins and the request is dropped.
+   * - Fall of ``phy_link_up`` and a received INIT or INIT_ACK in one
+       cycle
+     - The retrain wins and the flit is ignored. A peer in INIT renews its
+       tag when the link falls, so it sends a new INIT after the retrain.
+   * - Ack progress and the start of a retrain in one cycle
+     - The ack clears STATUS.RETRAINS first, and the retrain then counts
+       one.
+   * - Return of ``phy_link_up`` and the retrain time-out in one cycle
+     - The block returns to ACTIVE.
    * - Missing run or hole timer and a full NAK queue whose head leaves
        in the same cycle
      - The order is free. The run is either queued or turns into a
