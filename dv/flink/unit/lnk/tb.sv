@@ -1243,6 +1243,58 @@ module tb;
     end
     expect_reg(A_STATUS, {8'd0, 8'd0, 8'd0, 8'h12}, "RETRAINS with nothing unacked");
 
+    // The flush and the first cycle of RETRAIN fall in the access cycle of a
+    // write of their counter
+    $display("lnk: counter writes in the cycle of TX_LOST, RX_LOST and RETRAIN increments");
+    fr_unacked = 6;
+    ft_buffered = 1;
+    fq_held = 11;
+    for (int k = 0; k < 2; k++) begin
+      direct_rx = 1;
+      psel = 1;
+      pwrite = 1;
+      paddr = A_COUNTERS + 4 * (k == 0 ? C_TX_LOST : C_RX_LOST);
+      pwdata = 0;
+      fd_rx_valid = 1;
+      fd_rx_type = T_INIT;
+      fd_rx_tag = 10'd500 + 10'(k);
+      fd_rx_echo = 0;
+      fd_rx_seq = 0;
+      wait_cycles(1);
+      fd_rx_valid = 0;
+      direct_rx = 0;
+      penable = 1;
+      check(fk_flush, "no flush in the access cycle");
+      wait_cycles(1);
+      psel = 0;
+      penable = 0;
+      pwrite = 0;
+      wait_cycles(4);
+    end
+    fr_unacked = 0;
+    ft_buffered = 0;
+    fq_held = 0;
+    expect_reg(A_COUNTERS + 4 * C_TX_LOST, 14, "TX_LOST written in the flush cycle, then a flush");
+    expect_reg(A_COUNTERS + 4 * C_RX_LOST, 11, "RX_LOST written in the flush cycle");
+    psel = 1;
+    pwrite = 1;
+    paddr = A_COUNTERS + 4 * C_RETRAIN;
+    pwdata = 0;
+    fr_retrain_req = 1;
+    wait_cycles(1);
+    fr_retrain_req = 0;
+    penable = 1;
+    check(fk_retrain_start, "no retrain start in the access cycle");
+    wait_cycles(1);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    phy_retrain(5);
+    wait_state(ACTIVE, 5, "relink after the counter collision");
+    expect_reg(A_COUNTERS + 4 * C_RETRAIN, 1, "RETRAIN written in the cycle of its increment");
+    wr(A_IRQ_STATUS, 3'b111);
+    flushes0 = flush_count;
+
     $display("lnk: retrain limit");
     wr(A_RETRAIN_LIMIT, 2);
     fr_unacked = 5;
@@ -1263,8 +1315,7 @@ module tb;
     expect_reg(A_IRQ_STATUS, 3'b001, "IRQ_STATUS after FAILED by limit");
     inject(T_INIT, 10'd400, 10'd0, 0);
     wait_cycles(20);
-    check(fk_state == 3'(FAILED) && flush_count == flushes0 + 1,
-          "FAILED left or flushed by an INIT");
+    check(fk_state == 3'(FAILED) && flush_count == flushes0, "FAILED left or flushed by an INIT");
 
     $display("lnk: software re-init from FAILED with the peer model");
     wr(A_IRQ_STATUS, 3'b111);
