@@ -11,3 +11,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/pal_ram_1r1w.v" -match "*rd_row_d
 // Link control takes the receive checker's whole signal set, but a normal
 // flit never moves the link state, so rc_normal_valid is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnk/pal_lnk.v" -match "*rc_normal_valid*"
+
+// The flit link encoder sequences a flit's beats by itself from the take, so
+// the sources' beat valid and index are read only by its bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/enc/pal_fl_enc.v" -match "*_beat_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/enc/pal_fl_enc.v" -match "*_beat_idx*"
