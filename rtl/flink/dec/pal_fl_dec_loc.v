@@ -1,0 +1,111 @@
+// Decoder error locator
+
+module pal_fl_dec_loc (
+    clk,
+    rst_n,
+    dec_done_s1,
+    dec_slot_s1,
+    dec_syn0_s1,
+    dec_syn1_s1,
+    dec_loc_match_s1,
+    dec_done_s2,
+    dec_slot_s2,
+    dec_uncorr_s2,
+    dec_fixes_s2
+);
+
+  `include "pal_fl_params.vh"
+
+  localparam SYN_W = 8 * PAL_FL_RS_LANES;
+  localparam MATCH_W = PAL_FL_RS_LANES * PAL_FL_RS_N;
+  localparam [7:0] GF_ONE = 8'h01;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire dec_done_s1;
+  input wire dec_slot_s1;
+  input wire [SYN_W-1:0] dec_syn0_s1;
+  input wire [SYN_W-1:0] dec_syn1_s1;
+
+  output wire [MATCH_W-1:0] dec_loc_match_s1;
+  output reg dec_done_s2;
+  output reg dec_slot_s2;
+  output reg dec_uncorr_s2;
+  output reg [PAL_FL_CORR_W-1:0] dec_fixes_s2;
+
+  // Multiply in GF(2^8)
+  function [7:0] gf_mul;
+    input [7:0] a;
+    input [7:0] b;
+    integer i;
+    reg [7:0] shifted;
+    begin
+      gf_mul  = 8'd0;
+      shifted = a;
+      for (i = 0; i < 8; i = i + 1) begin
+        if (b[i]) gf_mul = gf_mul ^ shifted;
+        shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? PAL_FL_GF_POLY : 8'd0);
+      end
+    end
+  endfunction
+
+  // Raise alpha to a power
+  function [7:0] gf_pow;
+    input integer power;
+    integer n;
+    begin
+      gf_pow = GF_ONE;
+      for (n = 0; n < power; n = n + 1) gf_pow = gf_mul(gf_pow, PAL_FL_GF_ALPHA);
+    end
+  endfunction
+
+  // Compare S1 with S0 times each power of alpha. Powers are distinct, so at
+  // most one matches in a lane with S0 non-zero.
+  wire [PAL_FL_RS_LANES-1:0] lane_clean;
+  wire [PAL_FL_RS_LANES-1:0] lane_fixed;
+
+  genvar lane;
+  genvar p;
+  generate
+    for (lane = 0; lane < PAL_FL_RS_LANES; lane = lane + 1) begin : g_lane
+      wire [7:0] syn0 = dec_syn0_s1[8*lane+:8];
+      wire [7:0] syn1 = dec_syn1_s1[8*lane+:8];
+      wire syn0_set = |syn0;
+      wire [PAL_FL_RS_N-1:0] hit;
+      for (p = 0; p < PAL_FL_RS_N; p = p + 1) begin : g_power
+        localparam [7:0] POWER = gf_pow(p);
+        assign hit[p] = syn0_set & (gf_mul(syn0, POWER) == syn1);
+      end
+      assign dec_loc_match_s1[PAL_FL_RS_N*lane+:PAL_FL_RS_N] = hit;
+      assign lane_clean[lane] = ~syn0_set & ~|syn1;
+      assign lane_fixed[lane] = |hit;
+    end
+  endgenerate
+
+  // Count the corrected bytes
+  reg [PAL_FL_CORR_W-1:0] fixes;
+  integer i;
+
+  always @(*) begin
+    fixes = {PAL_FL_CORR_W{1'b0}};
+    for (i = 0; i < PAL_FL_RS_LANES; i = i + 1) begin
+      fixes = fixes + {{(PAL_FL_CORR_W - 1) {1'b0}}, lane_fixed[i]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_done_s2 <= 1'b0;
+    end else begin
+      dec_done_s2 <= dec_done_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    dec_slot_s2   <= dec_slot_s1;
+    dec_uncorr_s2 <= ~&(lane_clean | lane_fixed);
+    dec_fixes_s2  <= fixes;
+  end
+
+endmodule
