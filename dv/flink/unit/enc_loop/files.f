@@ -1,0 +1,5 @@
++incdir+rtl/flink/include
+-f rtl/common/common.f
+-f rtl/flink/enc/enc.f
+-f rtl/flink/dec/dec.f
+dv/flink/unit/enc_loop/tb.sv
