@@ -22,9 +22,14 @@ module tb;
 
   // Clock, resets and DUTs
   logic clk = 1'b0;
-  logic enc_rst_n = 1'b0;
-  logic dec_rst_n = 1'b0;
+  logic enc_rst_n = 1'b1;
+  logic dec_rst_n = 1'b1;
   always #1.25 clk = ~clk;
+  initial begin
+    #0.5;
+    enc_rst_n = 1'b0;
+    dec_rst_n = 1'b0;
+  end
 
   logic fk_active = 1'b0;
   logic fk_flush = 1'b0;
