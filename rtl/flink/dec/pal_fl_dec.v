@@ -35,7 +35,8 @@ module pal_fl_dec (
 
   localparam SYN_W = 8 * PAL_FL_RS_LANES;
   localparam MATCH_W = PAL_FL_RS_LANES * PAL_FL_RS_N;
-  localparam CHECKED_W = 8 * PAL_FL_PAR_BYTE;
+  localparam CRC_W = 32;
+  localparam FIELDS_W = PAL_FL_HDR_RSVD_LSB;
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +77,9 @@ module pal_fl_dec (
   wire dec_slot_s1;
   wire [SYN_W-1:0] dec_syn0_s1;
   wire [SYN_W-1:0] dec_syn1_s1;
+  wire [CRC_W-1:0] dec_crc_s1;
+  wire [FIELDS_W-1:0] dec_hdr_s1;
+  wire [CRC_W-1:0] dec_crc_field_s1;
 
   pal_fl_dec_frame u_frame (
       .clk(clk),
@@ -91,6 +95,9 @@ module pal_fl_dec (
       .dec_slot_s1(dec_slot_s1),
       .dec_syn0_s1(dec_syn0_s1),
       .dec_syn1_s1(dec_syn1_s1),
+      .dec_crc_s1(dec_crc_s1),
+      .dec_hdr_s1(dec_hdr_s1),
+      .dec_crc_field_s1(dec_crc_field_s1),
       .fd_ev_cut(fd_ev_cut)
   );
 
@@ -100,6 +107,8 @@ module pal_fl_dec (
   wire dec_slot_s2;
   wire dec_uncorr_s2;
   wire [PAL_FL_CORR_W-1:0] dec_fixes_s2;
+  wire [SYN_W-1:0] dec_val_s2;
+  wire [MATCH_W-1:0] dec_match_s2;
 
   pal_fl_dec_loc u_loc (
       .clk(clk),
@@ -112,11 +121,12 @@ module pal_fl_dec (
       .dec_done_s2(dec_done_s2),
       .dec_slot_s2(dec_slot_s2),
       .dec_uncorr_s2(dec_uncorr_s2),
-      .dec_fixes_s2(dec_fixes_s2)
+      .dec_fixes_s2(dec_fixes_s2),
+      .dec_val_s2(dec_val_s2),
+      .dec_match_s2(dec_match_s2)
   );
 
   // Flit store and correction
-  wire [CHECKED_W-1:0] dec_flit_s2;
   wire dec_rd_slot;
   wire [PAL_FL_BEAT_W-1:0] dec_rd_beat;
   wire [PAL_FL_DATA_W-1:0] dec_rd_data;
@@ -131,8 +141,6 @@ module pal_fl_dec (
       .dec_slot_s1(dec_slot_s1),
       .dec_syn0_s1(dec_syn0_s1),
       .dec_loc_match_s1(dec_loc_match_s1),
-      .dec_slot_s2(dec_slot_s2),
-      .dec_flit_s2(dec_flit_s2),
       .dec_rd_slot(dec_rd_slot),
       .dec_rd_beat(dec_rd_beat),
       .dec_rd_data(dec_rd_data)
@@ -150,7 +158,11 @@ module pal_fl_dec (
       .dec_slot_s2(dec_slot_s2),
       .dec_uncorr_s2(dec_uncorr_s2),
       .dec_fixes_s2(dec_fixes_s2),
-      .dec_flit_s2(dec_flit_s2),
+      .dec_val_s2(dec_val_s2),
+      .dec_match_s2(dec_match_s2),
+      .dec_crc_s1(dec_crc_s1),
+      .dec_hdr_s1(dec_hdr_s1),
+      .dec_crc_field_s1(dec_crc_field_s1),
       .fr_oldest(fr_oldest),
       .fr_next_tx(fr_next_tx),
       .fq_expected(fq_expected),

@@ -7,7 +7,11 @@ module pal_fl_dec_check (
     dec_slot_s2,
     dec_uncorr_s2,
     dec_fixes_s2,
-    dec_flit_s2,
+    dec_val_s2,
+    dec_match_s2,
+    dec_crc_s1,
+    dec_hdr_s1,
+    dec_crc_field_s1,
     fr_oldest,
     fr_next_tx,
     fq_expected,
@@ -32,11 +36,12 @@ module pal_fl_dec_check (
 
   `include "pal_fl_params.vh"
   `include "pal_fl_flit.vh"
-  `include "pal_crc32.vh"
 
   localparam CRC_W = 32;
   localparam PARTS = PAL_FL_BEATS;
-  localparam CHECKED_W = 8 * PAL_FL_PAR_BYTE;
+  localparam SYN_W = 8 * PAL_FL_RS_LANES;
+  localparam MATCH_W = PAL_FL_RS_LANES * PAL_FL_RS_N;
+  localparam CHECKED_BYTES = PAL_FL_PAR_BYTE;
   localparam FIELDS_W = PAL_FL_HDR_RSVD_LSB;
   localparam LAST_PART_BYTES = PAL_FL_CRC_LEN - (PAL_FL_BEATS - 1) * PAL_FL_BEAT_BYTES;
   localparam SPAN_W = PAL_FL_SEQ_W + 1;
@@ -53,7 +58,11 @@ module pal_fl_dec_check (
   input wire dec_slot_s2;
   input wire dec_uncorr_s2;
   input wire [PAL_FL_CORR_W-1:0] dec_fixes_s2;
-  input wire [CHECKED_W-1:0] dec_flit_s2;
+  input wire [SYN_W-1:0] dec_val_s2;
+  input wire [MATCH_W-1:0] dec_match_s2;
+  input wire [CRC_W-1:0] dec_crc_s1;
+  input wire [FIELDS_W-1:0] dec_hdr_s1;
+  input wire [CRC_W-1:0] dec_crc_field_s1;
 
   input wire [PAL_FL_SEQ_W-1:0] fr_oldest;
   input wire [PAL_FL_SEQ_W-1:0] fr_next_tx;
@@ -78,14 +87,29 @@ module pal_fl_dec_check (
   output reg fd_ev_crc_err;
   output reg fd_ev_hdr_err;
 
-  // CRC of each corrected beat, the first from the preset
+  // Error pattern of the checked bytes. Byte i sits in lane i mod 4 at
+  // position i div 4, found by the match of power 63 - i div 4.
+  wire [8*CHECKED_BYTES-1:0] error_s2;
+
+  genvar i;
+  generate
+    for (i = 0; i < CHECKED_BYTES; i = i + 1) begin : g_byte
+      localparam LANE = i % PAL_FL_RS_LANES;
+      localparam POWER = PAL_FL_RS_N - 1 - i / PAL_FL_RS_LANES;
+      assign error_s2[8*i+:8] = dec_val_s2[8*LANE+:8] & {8{dec_match_s2[PAL_FL_RS_N*LANE+POWER]}};
+    end
+  endgenerate
+
+  // CRC contribution of the error pattern, a beat at a time from zero. The
+  // CRC is linear, so the corrected flit's CRC register is the received one
+  // XOR this contribution.
   wire [CRC_W*PARTS-1:0] part;
 
   pal_crc32_slice #(
       .BYTES(PAL_FL_BEAT_BYTES)
   ) u_part0 (
-      .crc_in (PAL_CRC_PRESET),
-      .data   (dec_flit_s2[0+:PAL_FL_DATA_W]),
+      .crc_in (CRC_ZERO),
+      .data   (error_s2[0+:PAL_FL_DATA_W]),
       .crc_out(part[0+:CRC_W])
   );
 
@@ -93,7 +117,7 @@ module pal_fl_dec_check (
       .BYTES(PAL_FL_BEAT_BYTES)
   ) u_part1 (
       .crc_in (CRC_ZERO),
-      .data   (dec_flit_s2[PAL_FL_DATA_W+:PAL_FL_DATA_W]),
+      .data   (error_s2[PAL_FL_DATA_W+:PAL_FL_DATA_W]),
       .crc_out(part[CRC_W+:CRC_W])
   );
 
@@ -101,7 +125,7 @@ module pal_fl_dec_check (
       .BYTES(PAL_FL_BEAT_BYTES)
   ) u_part2 (
       .crc_in (CRC_ZERO),
-      .data   (dec_flit_s2[2*PAL_FL_DATA_W+:PAL_FL_DATA_W]),
+      .data   (error_s2[2*PAL_FL_DATA_W+:PAL_FL_DATA_W]),
       .crc_out(part[2*CRC_W+:CRC_W])
   );
 
@@ -109,9 +133,14 @@ module pal_fl_dec_check (
       .BYTES(LAST_PART_BYTES)
   ) u_part3 (
       .crc_in (CRC_ZERO),
-      .data   (dec_flit_s2[3*PAL_FL_DATA_W+:8*LAST_PART_BYTES]),
+      .data   (error_s2[3*PAL_FL_DATA_W+:8*LAST_PART_BYTES]),
       .crc_out(part[3*CRC_W+:CRC_W])
   );
+
+  // Correct the header and CRC field. The received CRC and fields are held
+  // until the next flit's last beat, four cycles on at the earliest.
+  wire [FIELDS_W-1:0] hdr_s2 = dec_hdr_s1 ^ error_s2[8*PAL_FL_HDR_BYTE+:FIELDS_W];
+  wire [CRC_W-1:0] crc_field_s2 = dec_crc_field_s1 ^ error_s2[8*PAL_FL_CRC_BYTE+:CRC_W];
 
   // Stage 3: partial CRCs, corrected header and CRC field
   reg done_s3;
@@ -119,6 +148,7 @@ module pal_fl_dec_check (
   reg uncorr_s3;
   reg [PAL_FL_CORR_W-1:0] fixes_s3;
   reg [CRC_W*PARTS-1:0] part_s3;
+  reg [CRC_W-1:0] crc_rx_s3;
   reg [FIELDS_W-1:0] hdr_s3;
   reg [CRC_W-1:0] crc_field_s3;
 
@@ -132,8 +162,9 @@ module pal_fl_dec_check (
     uncorr_s3    <= dec_uncorr_s2;
     fixes_s3     <= dec_fixes_s2;
     part_s3      <= part;
-    hdr_s3       <= dec_flit_s2[8*PAL_FL_HDR_BYTE+:FIELDS_W];
-    crc_field_s3 <= dec_flit_s2[8*PAL_FL_CRC_BYTE+:CRC_W];
+    crc_rx_s3    <= dec_crc_s1;
+    hdr_s3       <= hdr_s2;
+    crc_field_s3 <= crc_field_s2;
   end
 
   // Move each part past the bytes that follow it
@@ -162,7 +193,7 @@ module pal_fl_dec_check (
       .crc_out(moved2)
   );
 
-  wire [CRC_W-1:0] crc_reg = moved0 ^ moved1 ^ moved2 ^ part_s3[3*CRC_W+:CRC_W];
+  wire [CRC_W-1:0] crc_reg = crc_rx_s3 ^ moved0 ^ moved1 ^ moved2 ^ part_s3[3*CRC_W+:CRC_W];
   wire crc_ok = (~crc_reg == crc_field_s3);
 
   // Split the header

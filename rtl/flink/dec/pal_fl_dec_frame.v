@@ -14,12 +14,20 @@ module pal_fl_dec_frame (
     dec_slot_s1,
     dec_syn0_s1,
     dec_syn1_s1,
+    dec_crc_s1,
+    dec_hdr_s1,
+    dec_crc_field_s1,
     fd_ev_cut
 );
 
   `include "pal_fl_params.vh"
+  `include "pal_fl_flit.vh"
+  `include "pal_crc32.vh"
 
   localparam SYN_W = 8 * PAL_FL_RS_LANES;
+  localparam CRC_W = 32;
+  localparam FIELDS_W = PAL_FL_HDR_RSVD_LSB;
+  localparam LAST_CRC_BYTES = PAL_FL_CRC_LEN - (PAL_FL_BEATS - 1) * PAL_FL_BEAT_BYTES;
   localparam BEAT_SYMBOLS = PAL_FL_BEAT_BYTES / PAL_FL_RS_LANES;
   localparam [PAL_FL_BEAT_W-1:0] FIRST_BEAT = 2'd0;
   localparam [PAL_FL_BEAT_W-1:0] SECOND_BEAT = 2'd1;
@@ -41,6 +49,9 @@ module pal_fl_dec_frame (
   output reg dec_slot_s1;
   output reg [SYN_W-1:0] dec_syn0_s1;
   output reg [SYN_W-1:0] dec_syn1_s1;
+  output reg [CRC_W-1:0] dec_crc_s1;
+  output reg [FIELDS_W-1:0] dec_hdr_s1;
+  output reg [CRC_W-1:0] dec_crc_field_s1;
   output reg fd_ev_cut;
 
   // Multiply in GF(2^8)
@@ -166,6 +177,37 @@ module pal_fl_dec_frame (
     if (beat_last) begin
       dec_syn0_s1 <= syn0;
       dec_syn1_s1 <= syn1;
+    end
+  end
+
+  // CRC of the received bytes 0 to 243, a beat at a time
+  reg  [CRC_W-1:0] crc_run_q;
+  wire [CRC_W-1:0] crc_beat_in = (dec_wr_beat == FIRST_BEAT) ? PAL_CRC_PRESET : crc_run_q;
+  wire [CRC_W-1:0] crc_beat;
+  wire [CRC_W-1:0] crc_last;
+
+  pal_crc32_slice #(
+      .BYTES(PAL_FL_BEAT_BYTES)
+  ) u_crc_beat (
+      .crc_in (crc_beat_in),
+      .data   (phy_rx_data),
+      .crc_out(crc_beat)
+  );
+
+  pal_crc32_slice #(
+      .BYTES(LAST_CRC_BYTES)
+  ) u_crc_last (
+      .crc_in (crc_run_q),
+      .data   (phy_rx_data[8*LAST_CRC_BYTES-1:0]),
+      .crc_out(crc_last)
+  );
+
+  always @(posedge clk) begin
+    if (dec_wr_en) crc_run_q <= crc_beat;
+    if (beat_last) begin
+      dec_crc_s1       <= crc_last;
+      dec_hdr_s1       <= phy_rx_data[PAL_FL_B3_HDR_LSB+:FIELDS_W];
+      dec_crc_field_s1 <= phy_rx_data[PAL_FL_B3_CRC_LSB+:CRC_W];
     end
   end
 

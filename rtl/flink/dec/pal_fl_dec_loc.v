@@ -11,7 +11,9 @@ module pal_fl_dec_loc (
     dec_done_s2,
     dec_slot_s2,
     dec_uncorr_s2,
-    dec_fixes_s2
+    dec_fixes_s2,
+    dec_val_s2,
+    dec_match_s2
 );
 
   `include "pal_fl_params.vh"
@@ -31,8 +33,10 @@ module pal_fl_dec_loc (
   output wire [MATCH_W-1:0] dec_loc_match_s1;
   output reg dec_done_s2;
   output reg dec_slot_s2;
-  output reg dec_uncorr_s2;
-  output reg [PAL_FL_CORR_W-1:0] dec_fixes_s2;
+  output wire dec_uncorr_s2;
+  output wire [PAL_FL_CORR_W-1:0] dec_fixes_s2;
+  output reg [SYN_W-1:0] dec_val_s2;
+  output reg [MATCH_W-1:0] dec_match_s2;
 
   // Multiply in GF(2^8)
   function [7:0] gf_mul;
@@ -83,17 +87,6 @@ module pal_fl_dec_loc (
     end
   endgenerate
 
-  // Count the corrected bytes
-  reg [PAL_FL_CORR_W-1:0] fixes;
-  integer i;
-
-  always @(*) begin
-    fixes = {PAL_FL_CORR_W{1'b0}};
-    for (i = 0; i < PAL_FL_RS_LANES; i = i + 1) begin
-      fixes = fixes + {{(PAL_FL_CORR_W - 1) {1'b0}}, lane_fixed[i]};
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_done_s2 <= 1'b0;
@@ -102,10 +95,29 @@ module pal_fl_dec_loc (
     end
   end
 
+  reg [PAL_FL_RS_LANES-1:0] lane_clean_s2;
+  reg [PAL_FL_RS_LANES-1:0] lane_fixed_s2;
+
   always @(posedge clk) begin
     dec_slot_s2   <= dec_slot_s1;
-    dec_uncorr_s2 <= ~&(lane_clean | lane_fixed);
-    dec_fixes_s2  <= fixes;
+    lane_clean_s2 <= lane_clean;
+    lane_fixed_s2 <= lane_fixed;
+    dec_val_s2    <= dec_syn0_s1;
+    dec_match_s2  <= dec_loc_match_s1;
   end
+
+  // Judge the flit and count the corrected bytes
+  reg [PAL_FL_CORR_W-1:0] fixes;
+  integer i;
+
+  always @(*) begin
+    fixes = {PAL_FL_CORR_W{1'b0}};
+    for (i = 0; i < PAL_FL_RS_LANES; i = i + 1) begin
+      fixes = fixes + {{(PAL_FL_CORR_W - 1) {1'b0}}, lane_fixed_s2[i]};
+    end
+  end
+
+  assign dec_uncorr_s2 = ~&(lane_clean_s2 | lane_fixed_s2);
+  assign dec_fixes_s2  = fixes;
 
 endmodule

@@ -10,8 +10,6 @@ module pal_fl_dec_store (
     dec_slot_s1,
     dec_syn0_s1,
     dec_loc_match_s1,
-    dec_slot_s2,
-    dec_flit_s2,
     dec_rd_slot,
     dec_rd_beat,
     dec_rd_data
@@ -25,7 +23,6 @@ module pal_fl_dec_store (
   localparam MATCH_W = PAL_FL_RS_LANES * PAL_FL_RS_N;
   localparam FLIT_W = PAL_FL_BEATS * PAL_FL_DATA_W;
   localparam BEAT_SYMBOLS = PAL_FL_BEAT_BYTES / PAL_FL_RS_LANES;
-  localparam CHECKED_BYTES = PAL_FL_PAR_BYTE;
 
   input wire clk;
 
@@ -38,9 +35,6 @@ module pal_fl_dec_store (
   input wire dec_slot_s1;
   input wire [SYN_W-1:0] dec_syn0_s1;
   input wire [MATCH_W-1:0] dec_loc_match_s1;
-
-  input wire dec_slot_s2;
-  output wire [8*CHECKED_BYTES-1:0] dec_flit_s2;
 
   input wire dec_rd_slot;
   input wire [PAL_FL_BEAT_W-1:0] dec_rd_beat;
@@ -91,21 +85,6 @@ module pal_fl_dec_store (
       assign slot_flit[slot]  = flit_q;
       assign slot_val[slot]   = val_q;
       assign slot_match[slot] = match_q;
-    end
-  endgenerate
-
-  // Correct the checked bytes
-  wire [8*CHECKED_BYTES-1:0] chk_flit = slot_flit[dec_slot_s2][8*CHECKED_BYTES-1:0];
-  wire [SYN_W-1:0] chk_val = slot_val[dec_slot_s2];
-  wire [MATCH_W-1:0] chk_match = slot_match[dec_slot_s2];
-
-  genvar i;
-  generate
-    for (i = 0; i < CHECKED_BYTES; i = i + 1) begin : g_byte
-      localparam LANE = i % PAL_FL_RS_LANES;
-      localparam POWER = PAL_FL_RS_N - 1 - i / PAL_FL_RS_LANES;
-      assign dec_flit_s2[8*i+:8] = chk_flit[8*i+:8] ^
-          (chk_val[8*LANE+:8] & {8{chk_match[PAL_FL_RS_N*LANE+POWER]}});
     end
   endgenerate
 
