@@ -68,3 +68,14 @@ flink-elab:
 	  if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_fl_$$u.log; then echo "elab: findings in the pal_fl_$$u log"; exit 1; fi; \
 	done
 	@echo "flink-elab: passed"
+
+# Synthesize one unit alone with the bridge's constraints
+flsynth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f rtl/flink/$*/$*.f || { echo "no rtl/flink/$*/$*.f"; exit 1; }
+	@mkdir -p $(SYN_DIR)/pal_fl_$*
+	@printf '%s\n' '+incdir+$(FL_INC)' '-f rtl/common/common.f' '-f rtl/flink/$*/$*.f' \
+	  > $(SYN_DIR)/pal_fl_$*/files.f
+	@echo "synth: pal_fl_$* alone"
+	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
+	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
