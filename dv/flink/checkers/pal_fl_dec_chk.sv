@@ -63,7 +63,9 @@ module pal_fl_dec_chk (
     return 1'b0;
   endfunction
 
-  // Frame the input from the rules alone and judge whole flits
+  // Frame the input from the rules alone and judge whole flits. The first
+  // edge after reset takes no beat.
+  logic sh_ready;
   logic sh_in_flit;
   logic [1:0] sh_beat;
   logic [2047:0] sh_flit;
@@ -71,11 +73,12 @@ module pal_fl_dec_chk (
   logic sh_uncorr;
   logic sh_cut;
 
-  wire beat = phy_rx_valid && phy_link_up;
+  wire beat = sh_ready && phy_rx_valid && phy_link_up;
   wire beat_cont = beat && !phy_rx_flit_start && sh_in_flit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sh_ready <= 1'b0;
       sh_in_flit <= 1'b0;
       sh_beat <= '0;
       sh_done <= 1'b0;
@@ -85,6 +88,7 @@ module pal_fl_dec_chk (
       logic [2047:0] whole;
       whole = sh_flit;
       whole[1536+:512] = phy_rx_data;
+      sh_ready <= 1'b1;
       sh_done <= beat_cont && sh_beat == 2'd3;
       sh_uncorr <= beat_cont && sh_beat == 2'd3 && uncorrectable(whole);
       sh_cut <= sh_in_flit && !beat_cont;

@@ -80,11 +80,12 @@ module pal_fl_dec_frame (
     end
   endfunction
 
-  // Beat framing
+  // Beat framing. No beat is taken at the first edge after reset.
+  reg                      ready_q;
   reg                      in_flit_q;
   reg  [PAL_FL_BEAT_W-1:0] beat_q;
 
-  wire                     beat = phy_rx_valid & phy_link_up;
+  wire                     beat = ready_q & phy_rx_valid & phy_link_up;
   wire                     beat_start = beat & phy_rx_flit_start;
   wire                     beat_cont = beat & ~phy_rx_flit_start & in_flit_q;
   wire                     beat_last = beat_cont & (beat_q == LAST_BEAT);
@@ -95,10 +96,12 @@ module pal_fl_dec_frame (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ready_q     <= 1'b0;
       in_flit_q   <= 1'b0;
       beat_q      <= FIRST_BEAT;
       dec_wr_slot <= 1'b0;
     end else begin
+      ready_q <= 1'b1;
       if (beat_start) begin
         in_flit_q <= 1'b1;
         beat_q    <= SECOND_BEAT;

@@ -822,6 +822,7 @@ module tb;
   int pend_at[$];
 
   int rx_beat = -1;
+  bit dec_seen_reset_end = 0;
   flit_t rx_flit;
   bit cut_at[int];
   int dec_flits = 0;
@@ -847,6 +848,7 @@ module tb;
 
   always @(posedge clk) begin
     if (!dec_rst_n) begin
+      dec_seen_reset_end = 0;
       rx_beat = -1;
       out_q.delete();
       pend_flit.delete();
@@ -854,9 +856,11 @@ module tb;
       cut_at.delete();
       deliver_beat = -1;
     end else begin
-      // Framing, from the spec's rules
+      // Framing, from the spec's rules. The first edge after reset takes no
+      // beat.
       bit beat, cont;
-      beat = phy_rx_valid && phy_link_up;
+      beat = phy_rx_valid && phy_link_up && dec_seen_reset_end;
+      dec_seen_reset_end = 1;
       cont = beat && !phy_rx_flit_start && rx_beat >= 0;
       if (rx_beat >= 0 && !cont) begin
         cut_at[cyc+1] = 1;
@@ -1063,7 +1067,9 @@ module tb;
     gf_init();
     format_examples();
 
-    // Both units come out of reset with traffic waiting in the first cycle
+    // Both units come out of reset with traffic waiting in the first cycle.
+    // The decoder takes no beat at the first edge, so the flit starting there
+    // is lost and the one after it is received.
     fk_active = 1;
     repeat (4) @(posedge clk);
     #0.1;
@@ -1076,6 +1082,8 @@ module tb;
     drive_ranges();
     schedule_flit(cyc, make_flit(rand_payload(), pack_hdr(fq_expected, 1023, 0, 0, 0, 0, 0, 0)),
                   0, 0);
+    schedule_flit(cyc + 4, make_flit(rand_payload(), pack_hdr(fq_expected, 1023, 0, 0, 0, 0, 0,
+                                                              0)), 0, 0);
     @(negedge clk);
     drive_rx();
     enc_rst_n = 1;
