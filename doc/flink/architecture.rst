@@ -455,3 +455,162 @@ single-port macros arranged as four banks of two, one bank for each beat,
 at row ``seq mod 256``. An in-order flit that finds nothing waiting for
 delivery bypasses the buffer, so its first beat leaves on ``m_axis`` two
 cycles after ``fd_rx_valid``.
+
+Encoder
+-------
+
+The encoder chooses a flit at each boundary, binds its header, and
+registers the four beats of the chosen source onto ``phy_tx_data``. A
+boundary is open when no flit is in progress, and in the cycle in which
+the last source beat of the flit in progress arrives, so flits leave back
+to back. The choice follows the priority of the interface specification.
+When link control asks for INIT and INIT_ACK at once, INIT_ACK goes first.
+``fe_new_take`` and ``fe_rpl_take`` are formed from the encoder's boundary
+state and from ``fk_*``, ``ft_new_valid`` and ``fr_rpl_valid``, which are
+all registers. No flit is chosen in a cycle with ``fk_flush`` high.
+
+A chosen flit always leaves whole, even across a flush or a fall of
+``fk_active``. The encoder counts the beats itself and does not wait on
+``ft_beat_valid`` or ``fr_beat_valid``, so a source must deliver the beats
+of a taken flit on the four cycles after the take, whatever happens in
+between. The encoder's bound checker asserts this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - T
+     - Choice and header bind. The payload share of the chosen flit is
+       registered, or for a control, INIT or INIT_ACK flit the share of an
+       all-zero payload (a constant).
+   * - T+1
+     - The header's share of the CRC. An 8-byte CRC slice continues the
+       share's CRC register over the header, and the result is inverted.
+   * - T+2
+     - The header's and CRC's share of the parity. Each of bytes 236 to
+       247 is multiplied by two constants of its interleave (the
+       coefficients of x^e mod g(x), for e from 4 down to 2) and added to
+       the share's parity bytes.
+   * - T+1 to T+4
+     - Source beats are registered onto ``phy_tx_data``. Beat 3 takes the
+       header, CRC and parity in bits 511:352.
+   * - T+2 to T+5
+     - The four beats on the PHY, with ``phy_tx_flit_start`` on the first.
+
+``fe_nak_take``, ``fe_init_sent``, ``fe_init_ack_sent``,
+``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are registered, so they are
+high in cycle T+1. The receive sequencer removes the NAK it presented at
+the end of T+1, which is well before the next boundary at T+4. Because the
+NAK still shown in T+1 is the one just bound, it does not count as a
+waiting NAK in that cycle.
+
+Bit 0 of an INIT_ACK's SEQ field, the sender-active bit, is ``fk_active``
+at the boundary. The contract has no separate signal for it. In INIT it is
+0, and an INIT_ACK sent after entry to ACTIVE carries 1.
+
+Two counters time the control flits. The ack count starts in the first
+cycle in which ``fq_ack`` differs from the ack of the last data or control
+flit bound, or a NAK waits. It runs until a data or control flit is bound,
+even if the ack returns to the value sent. The idle count holds the cycles
+since the last data or control flit was bound, and it is held at zero
+outside ACTIVE and cleared by a flush. INIT and INIT_ACK restart neither
+count. A control flit is due when a count plus two reaches its bound
+(ACK_BOUND or REFRESH). With nothing else to send it is chosen two cycles
+before the bound, and its first beat leaves at the bound. Note that a
+boundary comes at the earliest four cycles after the previous one, so with
+ACK_BOUND at 0 or REFRESH below 2 a control flit can leave up to six cycles
+after the bound, not four.
+
+Decoder
+-------
+
+The decoder frames received beats as the bridge's receive checker does,
+and it checks a whole flit in a pipeline of five cycles. Cycle L below is
+the one whose closing edge samples a flit's last beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Step
+   * - A to L
+     - Framing. Each beat adds its 16 symbols of each interleave to the
+       running syndromes (S1 by Horner's rule, a multiply by alpha^16 per
+       beat) and to the running CRC of bytes 0 to 243, and is written into
+       one of two flit slots.
+   * - L+1
+     - Location. S0 times each of the 64 powers of alpha is compared with
+       S1 in each interleave. The matches and S0 are stored with the
+       flit's slot.
+   * - L+2
+     - Correction of the checked bytes. Each interleave is judged clean,
+       corrected or uncorrectable. The error pattern of bytes 0 to 247 is
+       formed from the matches and S0, its share of the CRC is computed
+       a beat at a time, and the header and CRC field are corrected.
+   * - L+3
+     - CRC check. The beat shares are moved past the bytes that follow
+       them by zero-byte CRC shifts and added to the received CRC
+       register. The fixed header fields are judged.
+   * - L+4
+     - Range checks against ``fr_oldest``, ``fr_next_tx`` and
+       ``fq_expected`` of this cycle, and the outcome. Beat 0 of the flit
+       is read from its slot.
+   * - L+5
+     - ``fd_rx_valid`` or one of ``fd_ev_uncorr``, ``fd_ev_crc_err`` and
+       ``fd_ev_hdr_err``. A passing data flit's corrected beats follow on
+       ``fd_beat_*`` in cycles L+5 to L+8.
+
+The CRC is linear, so the CRC register of the corrected flit equals the
+register of the received flit XOR the register of the error pattern
+started from zero. The decoder uses this. The received CRC is formed
+a beat at a time as the beats arrive, and only the error pattern's share
+is computed after location, from registers of the matches and S0. A full
+CRC of the corrected flit is never formed, and the flit store is not on
+the check path.
+
+The flit store holds two whole flits in registers (4,096 bits). A slot is
+written as its beats arrive and read at delivery, where each beat is
+corrected on its way to ``fd_beat_data`` and bytes 236 to 255 are zeroed.
+Flits arrive four cycles apart at the least, so a slot is rewritten no
+earlier than the cycle after its last read.
+
+``fd_ev_corr_bytes`` and ``fd_ev_corr_flit`` are given in cycle L+5 for
+every flit that is not uncorrectable, that is every flit that reached the
+CRC check, whether it then passes or fails the CRC or the header checks.
+``fd_ev_cut`` is high in the cycle after the one in which the missing or
+cutting beat was seen. At the first edge after reset no beat is taken.
+
+Synthesis of each unit alone meets 400 MHz at the ASAP7 slow corner with
+the bridge's constraints (``make flsynth-enc`` and ``make flsynth-dec``).
+Neither unit has been laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 14 14
+
+   * - Unit
+     - Worst slack, layout estimate
+     - Worst slack, before buffering
+     - Cells
+     - Registers
+   * - ``pal_fl_enc``
+     - 320 ps
+     - 171 ps
+     - 3,588
+     - 1,030
+   * - ``pal_fl_dec``
+     - 455 ps
+     - 362 ps
+     - 48,223
+     - 6,162
+
+The units' bound checkers (``dv/flink/checkers``) assert the PHY and
+source beat sequences, the boundary rules and priority, the outcome of
+every whole flit five cycles after its last beat, that no uncorrectable
+flit passes (judged by the checker's own syndromes) and the delivery of
+passing data flits. The test ``enc_loop`` sends the encoder's flits
+through a channel that corrupts them into the decoder and checks both
+against its own Reed-Solomon and CRC model.
