@@ -24,3 +24,6 @@ tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) --version; $(EQC) --v
 # Extra simulator options of one test, as sim_flags_<test>: the bridges of
 # random_init start from a random register and memory state
 sim_flags_random_init := --two-state=random:7 --two-state-module pal_bridge
+
+# The flit link codec loop starts both units from a random register state
+sim_flags_enc_loop := --two-state=random:7 --two-state-module pal_fl_enc --two-state-module pal_fl_dec
