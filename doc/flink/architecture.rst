@@ -206,10 +206,13 @@ Encoder
      - rx
      - 1
      - Pulse: the NAK presented by ``fq_nak_*`` was bound into a header.
+       Combinational, as ``fe_new_take``, so it is high in the cycle in
+       which that NAK is presented.
    * - ``fe_init_sent``, ``fe_init_ack_sent``
      - lnk
      - 1 each
-     - Pulse: an INIT or INIT_ACK was bound into a header.
+     - Pulse: an INIT or INIT_ACK was bound into a header. Combinational,
+       as ``fe_new_take``.
    * - ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``
      - lnk
      - 1 each
@@ -499,12 +502,12 @@ between. The encoder's bound checker asserts this.
    * - T+2 to T+5
      - The four beats on the PHY, with ``phy_tx_flit_start`` on the first.
 
-``fe_nak_take``, ``fe_init_sent``, ``fe_init_ack_sent``,
-``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are registered, so they are
-high in cycle T+1. The receive sequencer removes the NAK it presented at
-the end of T+1, which is well before the next boundary at T+4. Because the
-NAK still shown in T+1 is the one just bound, it does not count as a
-waiting NAK in that cycle.
+``fe_nak_take``, ``fe_init_sent`` and ``fe_init_ack_sent`` are high in
+cycle T itself, like the takes, so the receive sequencer removes exactly
+the NAK it presented in that cycle. A registered pulse would name the NAK
+of the cycle before, and a NAK queue that changed its head in between
+would drop an unsent NAK. ``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are
+registered and high in cycle T+1.
 
 Bit 0 of an INIT_ACK's SEQ field, the sender-active bit, is ``fk_active``
 at the boundary. The contract has no separate signal for it. In INIT it is

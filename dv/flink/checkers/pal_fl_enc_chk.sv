@@ -111,40 +111,26 @@ module pal_fl_enc_chk (
       fe_rpl_take |=> fr_beat_valid && fr_beat_idx == 2'd0 ##1 fr_beat_valid && fr_beat_idx == 2'd1
       ##1 fr_beat_valid && fr_beat_idx == 2'd2 ##1 fr_beat_valid && fr_beat_idx == 2'd3);
 
-  // Pulses of the bound header, one cycle after the boundary
+  // Pulses of the bound header, in the cycle of the choice
   a_nak_take :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_nak_take |-> $past(
-      pick_flow
-  ) && $past(
-      fq_nak_valid
-  ));
-  a_nak_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_flow && fq_nak_valid |=> fe_nak_take);
+  assert property (@(posedge clk) disable iff (!rst_n) fe_nak_take == (pick_flow && fq_nak_valid));
   a_snak :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_snak_sent == (fe_nak_take && $past(
-      fq_nak_kind
-  ) == NAK_SEL));
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_snak_sent == $past(
+      fe_nak_take && fq_nak_kind == NAK_SEL
+  ));
   a_gnak :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_gnak_sent == (fe_nak_take && $past(
-      fq_nak_kind
-  ) == NAK_GOBACK));
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ev_gnak_sent == $past(
+      fe_nak_take && fq_nak_kind == NAK_GOBACK
+  ));
   a_init_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_init_sent |-> $past(
-      fk_send_init
-  ) && !$past(
-      fk_send_init_ack
-  ) && $past(
-      pick_any
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_init_sent |-> fk_send_init && !fk_send_init_ack && pick_any);
   a_init_ack_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_init_ack_sent |-> $past(
-      fk_send_init_ack
-  ) && $past(
-      pick_any
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_init_ack_sent |-> fk_send_init_ack && pick_any);
   a_link_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_any && !pick_flow |=> fe_init_sent || fe_init_ack_sent);
+      pick_any && !pick_flow |-> fe_init_sent || fe_init_ack_sent);
 
 endmodule
 

@@ -99,9 +99,9 @@ module pal_fl_enc (
 
   output wire fe_new_take;
   output wire fe_rpl_take;
-  output reg fe_nak_take;
-  output reg fe_init_sent;
-  output reg fe_init_ack_sent;
+  output wire fe_nak_take;
+  output wire fe_init_sent;
+  output wire fe_init_ack_sent;
   output reg fe_ev_snak_sent;
   output reg fe_ev_gnak_sent;
 
@@ -122,13 +122,10 @@ module pal_fl_enc (
   wire boundary = ready_q & ~fk_flush & (~run_q | (beat_q == LAST_BEAT));
 
   // Ack or NAK waiting to be sent. The wait, once begun, lasts until a data
-  // or control flit is bound, even if the ack returns to the value sent. The
-  // NAK just bound is still presented in the cycle of fe_nak_take, so it is
-  // not counted again. A due flit is chosen two cycles early, so that its
-  // first beat leaves no earlier and no more than four cycles later than the
-  // bound.
-  wire nak_waiting = fq_nak_valid & ~fe_nak_take;
-  wire ack_waiting = fk_active & ((fq_ack != sent_ack_q) | nak_waiting | ack_held_q);
+  // or control flit is bound, even if the ack returns to the value sent. A
+  // due flit is chosen two cycles early, so that its first beat leaves no
+  // earlier and no more than four cycles later than the bound.
+  wire ack_waiting = fk_active & ((fq_ack != sent_ack_q) | fq_nak_valid | ack_held_q);
   wire [PAL_FL_TIMER_W:0] ack_wait_ahead = {1'b0, ack_wait_q} + LEAD;
   wire [PAL_FL_TIMER_W:0] idle_ahead = {1'b0, idle_q} + LEAD;
   wire ack_due = ack_waiting & (ack_wait_ahead >= {1'b0, fk_ack_bound});
@@ -145,16 +142,20 @@ module pal_fl_enc (
   wire pick_flow = pick_rpl | pick_new | pick_ctrl;
   wire pick_link = pick_init | pick_init_ack;
   wire pick_any = pick_flow | pick_link;
-
-  assign fe_new_take = pick_new;
-  assign fe_rpl_take = pick_rpl;
-
-  // Bind the header
-  reg [PAL_FL_HDR_W-1:0] hdr;
-  reg [PAL_FL_TYPE_W-1:0] hdr_type;
-  reg [PAL_FL_SEQ_W-1:0] hdr_seq;
   wire nak_bind = pick_flow & fq_nak_valid;
 
+  // Tell the sources in the cycle of the choice, so each removes exactly
+  // what it presented
+  assign fe_new_take = pick_new;
+  assign fe_rpl_take = pick_rpl;
+  assign fe_nak_take = nak_bind;
+  assign fe_init_sent = pick_init;
+  assign fe_init_ack_sent = pick_init_ack;
+
+  // Bind the header
+  reg [ PAL_FL_HDR_W-1:0] hdr;
+  reg [PAL_FL_TYPE_W-1:0] hdr_type;
+  reg [ PAL_FL_SEQ_W-1:0] hdr_seq;
   always @(*) begin
     if (pick_init_ack) hdr_type = PAL_FL_TYPE_INIT_ACK;
     else if (pick_init) hdr_type = PAL_FL_TYPE_INIT;
@@ -236,20 +237,14 @@ module pal_fl_enc (
     end
   end
 
-  // Events of the bound header
+  // Count the NAKs sent
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_nak_take      <= 1'b0;
-      fe_init_sent     <= 1'b0;
-      fe_init_ack_sent <= 1'b0;
-      fe_ev_snak_sent  <= 1'b0;
-      fe_ev_gnak_sent  <= 1'b0;
+      fe_ev_snak_sent <= 1'b0;
+      fe_ev_gnak_sent <= 1'b0;
     end else begin
-      fe_nak_take      <= nak_bind;
-      fe_init_sent     <= pick_init;
-      fe_init_ack_sent <= pick_init_ack;
-      fe_ev_snak_sent  <= nak_bind & (fq_nak_kind == PAL_FL_NAK_SEL);
-      fe_ev_gnak_sent  <= nak_bind & (fq_nak_kind == PAL_FL_NAK_GOBACK);
+      fe_ev_snak_sent <= nak_bind & (fq_nak_kind == PAL_FL_NAK_SEL);
+      fe_ev_gnak_sent <= nak_bind & (fq_nak_kind == PAL_FL_NAK_GOBACK);
     end
   end
 

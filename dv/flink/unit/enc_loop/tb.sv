@@ -570,12 +570,12 @@ module tb;
     // Takes and events that go with the boundary
     check(take_seen[t%HIST] == (kind == 0 ? 1 : kind == 4 ? 2 : 0), "take at the boundary");
     take_seen[t%HIST] = 0;
-    check(pulse_nak[(t+1)%HIST] == (flow && e.nak_valid), "fe_nak_take after the boundary");
-    check(pulse_init[(t+1)%HIST] == (kind == 2), "fe_init_sent after the boundary");
-    check(pulse_init_ack[(t+1)%HIST] == (kind == 3), "fe_init_ack_sent after the boundary");
-    pulse_nak[(t+1)%HIST] = 0;
-    pulse_init[(t+1)%HIST] = 0;
-    pulse_init_ack[(t+1)%HIST] = 0;
+    check(pulse_nak[t%HIST] == (flow && e.nak_valid), "fe_nak_take at the boundary");
+    check(pulse_init[t%HIST] == (kind == 2), "fe_init_sent at the boundary");
+    check(pulse_init_ack[t%HIST] == (kind == 3), "fe_init_ack_sent at the boundary");
+    pulse_nak[t%HIST] = 0;
+    pulse_init[t%HIST] = 0;
+    pulse_init_ack[t%HIST] = 0;
 
     // Control flit timing, from the cycle the ack or NAK began to wait
     if (flow) begin
@@ -599,7 +599,7 @@ module tb;
         env_t w;
         w = env_hist[c%HIST];
         if (!w.active || w.flush) continue;
-        if (ack_c0 < 0 && (w.ack != bound_ack || (w.nak_valid && !w.nak_take))) ack_c0 = c;
+        if (ack_c0 < 0 && (w.ack != bound_ack || w.nak_valid)) ack_c0 = c;
       end
     end
   endtask
@@ -624,7 +624,7 @@ module tb;
       ack_c0 = -1;
       if (e.flush) bound_ack = SEQ_SPACE - 1;
       last_bind = cyc;
-    end else if (ack_c0 < 0 && (e.ack != bound_ack || (e.nak_valid && !e.nak_take))) begin
+    end else if (ack_c0 < 0 && (e.ack != bound_ack || e.nak_valid)) begin
       ack_c0 = cyc;
     end
     due_hist[cyc%HIST] = last_bind + e.refresh;
@@ -660,10 +660,10 @@ module tb;
       pulse_nak[cyc%HIST] = fe_nak_take;
       pulse_init[cyc%HIST] = fe_init_sent;
       pulse_init_ack[cyc%HIST] = fe_init_ack_sent;
-      check(fe_ev_snak_sent == (fe_nak_take && env_hist[(cyc+HIST-1)%HIST].nak_kind == 1),
-            "fe_ev_snak_sent");
-      check(fe_ev_gnak_sent == (fe_nak_take && env_hist[(cyc+HIST-1)%HIST].nak_kind == 2),
-            "fe_ev_gnak_sent");
+      check(fe_ev_snak_sent == (env_hist[(cyc+HIST-1)%HIST].nak_take &&
+                                env_hist[(cyc+HIST-1)%HIST].nak_kind == 1), "fe_ev_snak_sent");
+      check(fe_ev_gnak_sent == (env_hist[(cyc+HIST-1)%HIST].nak_take &&
+                                env_hist[(cyc+HIST-1)%HIST].nak_kind == 2), "fe_ev_gnak_sent");
       if (take_seen[(cyc+HIST-8)%HIST] != 0) begin
         check(0, "take without a flit");
         take_seen[(cyc+HIST-8)%HIST] = 0;
