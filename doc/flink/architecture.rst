@@ -600,15 +600,15 @@ Neither unit has been laid out.
      - Cells
      - Registers
    * - ``pal_fl_enc``
-     - 320 ps
-     - 171 ps
-     - 3,588
-     - 1,030
+     - 217 ps
+     - 184 ps
+     - 3,583
+     - 1,027
    * - ``pal_fl_dec``
-     - 455 ps
-     - 362 ps
-     - 48,223
-     - 6,162
+     - 312 ps
+     - 451 ps
+     - 48,128
+     - 6,163
 
 The units' bound checkers (``dv/flink/checkers``) assert the PHY and
 source beat sequences, the boundary rules and priority, the outcome of
