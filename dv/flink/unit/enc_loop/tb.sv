@@ -333,8 +333,8 @@ module tb;
     h = pack_hdr(0, 0, 2, 0, 0, 0, 1, 0);
     f = make_flit('0, h);
     check(h == 64'h0000008000200000, "INIT example header");
+    check(f[8*244+:32] == 32'h0868DF1D, "INIT example CRC");
     check(f[8*248+:64] == 64'h100da31d1845_7c80, "INIT example parity");
-    $display("INIT example CRC from zlib: %08h", f[8*244+:32]);
   endtask
 
   // Encoder environment. Inputs are driven at the falling edge from what was
@@ -529,6 +529,7 @@ module tb;
   int ack_c0 = -1;
   int bound_ack = SEQ_SPACE - 1;
   int take_seen[HIST];
+  int due_hist[HIST];
   bit pulse_nak[HIST];
   bit pulse_init[HIST];
   bit pulse_init_ack[HIST];
@@ -617,8 +618,6 @@ module tb;
   endtask
 
   // Track the first cycle with an unsent ack or a waiting NAK
-  int due_hist[HIST];
-
   task automatic track_ack(input env_t e);
     if (!e.active || e.flush) begin
       ack_c0 = -1;
