@@ -459,8 +459,8 @@ at row ``seq mod 256``. An in-order flit that finds nothing waiting for
 delivery bypasses the buffer, so its first beat leaves on ``m_axis`` two
 cycles after ``fd_rx_valid``.
 
-Encoder
--------
+Encoder pipeline
+----------------
 
 The encoder chooses a flit at each boundary, binds its header, and
 registers the four beats of the chosen source onto ``phy_tx_data``. A
@@ -526,8 +526,8 @@ boundary comes at the earliest four cycles after the previous one, so with
 ACK_BOUND at 0 or REFRESH below 2 a control flit can leave up to six cycles
 after the bound, not four.
 
-Decoder
--------
+Decoder pipeline
+----------------
 
 The decoder frames received beats as the bridge's receive checker does,
 and it checks a whole flit in a pipeline of five cycles. Cycle L below is
