@@ -463,8 +463,9 @@ The receive range of a data flit with number S is the 128 numbers from E
 (the receiver's next expected number) up, and the 256 numbers below E:
 ``(S - E) mod 1024`` is below 128 or at least 768.
 
-The ranges are judged against the local sender's and receiver's state at
-the time of the check. That state only moves forward between flushes, and
+The ranges are judged against the local sender's and receiver's state
+four cycles after the flit's last beat, one cycle before the flit passes
+or fails. That state only moves forward between flushes, and
 acks leave with the receiver's own E, so a flit that a correct peer sent is
 always in range.
 

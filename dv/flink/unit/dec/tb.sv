@@ -279,7 +279,9 @@ module tb;
     flits_sent++;
   endtask
 
+  // Let every flit already sent reach its range check before the ranges move
   task automatic set_range(int oldest, int span, int expected);
+    repeat (6) @(negedge clk);
     rng.oldest = seq_t'(oldest);
     rng.next_tx = seq_t'(oldest + span);
     rng.expected = seq_t'(expected);
