@@ -79,3 +79,11 @@ flsynth-%:
 	@echo "synth: pal_fl_$* alone"
 	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
 	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
+
+# One-line RTL faults from dv/flink/mutants.tsv, each run on a copy of the tree
+.PHONY: flink-mutants
+
+mutants: flink-mutants
+
+flink-mutants:
+	python3 scripts/mutants.py --block flink run --jobs $(JOBS)

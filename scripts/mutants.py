@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run the one-line RTL mutants listed in dv/mutants.tsv."""
+"""Draw and run the one-line RTL mutants of a block's table."""
 
 import argparse
 import csv
@@ -12,24 +12,43 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
-# Files whose own testbench differs from their unit's
-FILE_TESTS = {
-    "rtl/store/pal_cell_queue.v": "unit-cell_queue",
-}
-
-# Units whose files are drawn from, and the test that runs against each
-UNITS = {
-    "adm": "unit-adm",
-    "store": "unit-cell_store",
-    "pack": "unit-pack",
-    "rpl": "unit-rpl",
-    "rxchk": "unit-rxchk",
-    "coal": "unit-coal",
-    "rxbuf": "unit-rxbuf",
-    "lnk": "unit-lnk",
+# Each block: its table, its RTL folder, include folders, the test that runs
+# against each unit, and files whose own testbench differs from their unit's
+BLOCKS = {
+    "bridge": {
+        "table": "dv/mutants.tsv",
+        "rtl": "rtl",
+        "include": ["rtl/include", "rtl/common"],
+        "units": {
+            "adm": "unit-adm",
+            "store": "unit-cell_store",
+            "pack": "unit-pack",
+            "rpl": "unit-rpl",
+            "rxchk": "unit-rxchk",
+            "coal": "unit-coal",
+            "rxbuf": "unit-rxbuf",
+            "lnk": "unit-lnk",
+        },
+        "file_tests": {
+            "rtl/store/pal_cell_queue.v": "unit-cell_queue",
+        },
+    },
+    "flink": {
+        "table": "dv/flink/mutants.tsv",
+        "rtl": "rtl/flink",
+        "include": ["rtl/flink/include", "rtl/common"],
+        "units": {
+            "enc": "flunit-enc",
+            "dec": "flunit-dec",
+            "tx": "flunit-tx",
+            "rpl": "flunit-rpl",
+            "rx": "flunit-rx",
+            "lnk": "flunit-lnk",
+        },
+        "file_tests": {},
+    },
 }
 
 # Fault operators, tried in this order on a drawn line
@@ -74,7 +93,7 @@ def mutate(text):
 RESET_TEST = re.compile(r"^(\s*)(end\s+else\s+)?if\s*\(\s*!rst_n\s*\)")
 
 
-def candidates():
+def candidates(block, units):
     """List every RTL line that an operator can change, split by kind.
 
     The reset test itself and the lines of a reset branch are left out: a
@@ -82,12 +101,12 @@ def candidates():
     that is written before it is used.
     """
     lines = {"control": [], "data": []}
-    for unit in UNITS:
-        folder = os.path.join(ROOT, "rtl", unit)
+    for unit in units:
+        folder = os.path.join(ROOT, block["rtl"], unit)
         for name in sorted(os.listdir(folder)):
             if not name.endswith(".v"):
                 continue
-            path = os.path.join("rtl", unit, name)
+            path = os.path.join(block["rtl"], unit, name)
             reset_indent = None
             with open(os.path.join(ROOT, path)) as handle:
                 for number, text in enumerate(handle, 1):
@@ -127,10 +146,10 @@ def shuf(items, count, seed):
     return result.stdout.split("\n")[:count]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_table(table):
+    if not os.path.exists(table):
         return []
-    with open(TABLE) as handle:
+    with open(table) as handle:
         rows = [row for row in csv.DictReader(
             (line for line in handle if not line.startswith("#")), delimiter="\t")]
     for row in rows:
@@ -138,11 +157,12 @@ def read_table():
     return rows
 
 
-def draw(count, seed, kind_only=None):
+def draw(block, units, count, seed, kind_only=None):
     """Add count new rows, half control and half data, to the table."""
-    rows = read_table()
+    table = os.path.join(ROOT, block["table"])
+    rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = candidates()
+    pool = candidates(block, units or list(block["units"]))
     added = []
     shares = (("control", count // 2), ("data", count - count // 2))
     if kind_only:
@@ -163,21 +183,21 @@ def draw(count, seed, kind_only=None):
                 "operator": operator,
                 "old": text.strip(),
                 "new": new.strip(),
-                "test": FILE_TESTS.get(path, UNITS[unit]),
+                "test": block["file_tests"].get(path, block["units"][unit]),
                 "note": "",
             })
-    with open(TABLE, "w", newline="") as handle:
+    with open(table, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree.\n")
         handle.write(f"# Rows are drawn by scripts/mutants.py draw; later draws only add rows.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows + added)
-    print(f"added {len(added)} rows to {os.path.relpath(TABLE, ROOT)}")
+    print(f"added {len(added)} rows to {block['table']}")
 
 
-def run_one(row):
+def run_one(block, row):
     """Apply one mutant to a copy of the tree and run its test there."""
-    work = os.path.join(ROOT, "build", "mutants", "m" + row["id"])
+    work = os.path.join(ROOT, "build", "mutants", block["rtl"].replace("/", "-") + "-m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(work, row["file"])
@@ -196,8 +216,9 @@ def run_one(row):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     # Check the mutated file still parses, so a build error is never a kill
+    includes = [arg for folder in block["include"] for arg in ("-I", os.path.join(work, folder))]
     parse = subprocess.run(
-        ["slang", "--ignore-unknown-modules", "-q", "-I", os.path.join(work, "rtl", "include"), path],
+        ["slang", "--ignore-unknown-modules", "-q"] + includes + [path],
         capture_output=True, text=True)
     if parse.returncode != 0:
         return row, "does not build"
@@ -212,14 +233,15 @@ def run_one(row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
-def run(units, jobs):
-    rows = [row for row in read_table() if not units or row["unit"] in units]
+def run(block, units, jobs):
+    rows = [row for row in read_table(os.path.join(ROOT, block["table"]))
+            if not units or row["unit"] in units]
     if not rows:
         print("no mutant rows to run")
         return 1
     survivors = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
+        for row, verdict in pool.map(lambda row: run_one(block, row), rows):
             note = row.get("note") or ""
             accepted = verdict == "survived" and note.split(":")[0] in ("equivalent", "waived")
             print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
@@ -233,8 +255,10 @@ def run(units, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="bridge")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--units", nargs="*", default=[])
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--kind", choices=["control", "data"])
@@ -242,10 +266,11 @@ def main():
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    block = BLOCKS[args.block]
     if args.command == "draw":
-        draw(args.count, args.seed, args.kind)
+        draw(block, args.units, args.count, args.seed, args.kind)
         return 0
-    return run(args.units, args.jobs)
+    return run(block, args.units, args.jobs)
 
 
 if __name__ == "__main__":
