@@ -68,6 +68,7 @@ $(BUILD)/test/%.result:
 	@kind=$(word 1,$(subst -, ,$*)); name=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	if [ $$kind = unit ]; then list=dv/unit/$$name/files.f; plus=; \
 	elif [ $$kind = flunit ]; then list=dv/flink/unit/$$name/files.f; plus=; \
+	elif [ $$kind = fltop ]; then list=dv/flink/top/files.f; plus=+test=$$name; \
 	else list=dv/top/files.f; plus=+test=$$name; fi; \
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
 	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/test/$*.log 2>&1; then \

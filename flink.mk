@@ -11,7 +11,11 @@ FL_TESTS := dec enc enc_loop
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
-FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))
+# Top-level tests, chosen by +test=<name> in dv/flink/top and run as fltop-<name>
+FL_TOP_TESTS :=
+
+FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
+                $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
 
 # File list of one unit alone: $(1) unit
 fl_unit_list = +incdir+$(FL_INC) -f rtl/common/common.f -f rtl/flink/$(1)/$(1).f -f dv/models/models.f
@@ -51,6 +55,14 @@ flunit-%:
 	@for s in $(call fl_seeds_of,$*); do \
 	  echo "flunit $* seed $$s"; \
 	  $(call sim_run,dv/flink/unit/$*/files.f,tb,$$s) || exit 1; \
+	done
+
+# One flit link top-level test, output to the terminal
+fltop-%:
+	@test -f dv/flink/top/files.f || { echo "no dv/flink/top/files.f"; exit 1; }
+	@for s in $(call fl_seeds_of,$*); do \
+	  echo "fltop $* seed $$s"; \
+	  $(call sim_run,dv/flink/top/files.f,tb,$$s) +test=$* || exit 1; \
 	done
 
 # Read each unit as synthesis does
