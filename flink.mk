@@ -3,16 +3,20 @@
 FL_INC := rtl/flink/include
 
 # Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
-FL_UNITS := lnk
+FL_UNITS := enc dec lnk
 
 # Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
-FL_TESTS := dec enc lnk
+FL_TESTS := dec enc enc_loop lnk
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 FL_SEEDS_lnk ?= 1 2 3
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
-FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))
+# Top-level tests, chosen by +test=<name> in dv/flink/top and run as fltop-<name>
+FL_TOP_TESTS :=
+
+FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
+                $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
 
 # File list of one unit alone: $(1) unit
 fl_unit_list = +incdir+$(FL_INC) -f rtl/common/common.f -f rtl/flink/$(1)/$(1).f -f dv/models/models.f
@@ -54,6 +58,14 @@ flunit-%:
 	  $(call sim_run,dv/flink/unit/$*/files.f,tb,$$s) || exit 1; \
 	done
 
+# One flit link top-level test, output to the terminal
+fltop-%:
+	@test -f dv/flink/top/files.f || { echo "no dv/flink/top/files.f"; exit 1; }
+	@for s in $(call fl_seeds_of,$*); do \
+	  echo "fltop $* seed $$s"; \
+	  $(call sim_run,dv/flink/top/files.f,tb,$$s) +test=$* || exit 1; \
+	done
+
 # Read each unit as synthesis does
 flink-elab:
 	@test -n "$(FL_UNITS)" || { echo "flink-elab: no units listed"; exit 1; }
@@ -69,3 +81,22 @@ flink-elab:
 	  if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_fl_$$u.log; then echo "elab: findings in the pal_fl_$$u log"; exit 1; fi; \
 	done
 	@echo "flink-elab: passed"
+
+# Synthesize one unit alone with the bridge's constraints
+flsynth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -f rtl/flink/$*/$*.f || { echo "no rtl/flink/$*/$*.f"; exit 1; }
+	@mkdir -p $(SYN_DIR)/pal_fl_$*
+	@printf '%s\n' '+incdir+$(FL_INC)' '-f rtl/common/common.f' '-f rtl/flink/$*/$*.f' \
+	  > $(SYN_DIR)/pal_fl_$*/files.f
+	@echo "synth: pal_fl_$* alone"
+	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
+	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
+
+# One-line RTL faults from dv/flink/mutants.tsv, each run on a copy of the tree
+.PHONY: flink-mutants
+
+mutants: flink-mutants
+
+flink-mutants:
+	python3 scripts/mutants.py --block flink run --jobs $(JOBS)
