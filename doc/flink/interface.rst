@@ -519,7 +519,8 @@ ack of the last data or control flit bound, or a NAK is waiting, with no
 such flit bound since. The control flit's first beat leaves at least
 ACK_BOUND cycles after ``c0``, and with nothing else to send at most
 ACK_BOUND + 4 cycles after it. The same holds for REFRESH counted from the
-last data or control flit bound (or from entry to ACTIVE). INIT and
+last data or control flit bound, from entry to ACTIVE or from a flush,
+whichever is latest. INIT and
 INIT_ACK do not restart these counts. After reset and after a flush the
 ack last sent counts as 1,023, so nothing is pending. A control flit never delays a ready
 data flit, but a data flit that becomes ready just after a control flit

@@ -311,6 +311,7 @@ module tb;
       if (fk_flush) begin
         last_ack = '1;
         pend_since = -1;
+        last_bind = cycle;
       end
       if (fk_active && !active_prev) last_bind = cycle;
       active_prev = fk_active;
@@ -681,6 +682,51 @@ module tb;
     checkpoint("ack bound and refresh timers");
   endtask
 
+  // A flush in ACTIVE restarts the refresh count, and a NAK withdrawn
+  // without being sent still makes a control flit due
+  task automatic t_timer_edges();
+    int c0;
+    fk_ack_bound = 16'd5000;
+    fk_refresh = 16'd60;
+    for (int at = 5; at < 60; at += 9) begin
+      int prev;
+      prev = last_ctrl_start;
+      while (last_ctrl_start == prev) step();
+      wait_cycles(at);
+      fk_flush = 1'b1;
+      step();
+      fk_flush = 1'b0;
+      c0 = cycle;
+      prev = last_ctrl_start;
+      while (last_ctrl_start == prev) step();
+      checks++;
+      if (last_ctrl_start < c0 + 60 || last_ctrl_start > c0 + 60 + TIMER_SLACK)
+        fail($sformatf("flush in %0d with REFRESH 60: control flit in %0d", c0, last_ctrl_start));
+    end
+    fk_refresh = 16'd5000;
+    fk_ack_bound = 16'd30;
+    for (int held = 1; held < 30; held += 7) begin
+      nak_t n;
+      wait_cycles(40);
+      step();
+      c0 = cycle + 1;
+      last_ctrl_start = -1;
+      n.kind = PAL_FL_NAK_GOBACK;
+      n.first = fq_ack + 10'd1;
+      n.cnt = 4'd0;
+      nak_q.push_back(n);
+      wait_cycles(held);
+      nak_q.delete();
+      wait_cycles(30 - held + 12);
+      checks++;
+      if (last_ctrl_start < c0 + 30 || last_ctrl_start > c0 + 30 + TIMER_SLACK)
+        fail($sformatf("NAK withdrawn after %0d cycles with ACK_BOUND 30: control flit in %0d", held,
+                       last_ctrl_start));
+    end
+    fk_ack_bound = 16'd5000;
+    checkpoint("refresh after a flush and a withdrawn NAK");
+  endtask
+
   task automatic t_priority();
     fk_ack_bound = 16'd5000;
     fk_refresh = 16'd5000;
@@ -770,6 +816,7 @@ module tb;
     t_first_cycle();
     t_latency();
     t_timers();
+    t_timer_edges();
     t_priority();
     t_flush();
     t_reset_mid();
