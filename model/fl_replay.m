@@ -238,6 +238,7 @@ begin
   off := dist(m.seq, e);
   if m.kind = DATA then
     assert off < WIN | off >= SEQ - DUP "data flit at or beyond E+W";
+    assert off < WIN | off >= SEQ - WIN "duplicate more than W behind E";
     cover "duplicate in the receive span" off < WIN & bm[off];
     cover "duplicate behind E" off >= WIN;
     if off < WIN & !bm[off] then
@@ -428,14 +429,17 @@ rule "send control from B"
   send_rev();
 end;
 
+-- The timer runs while E is missing below H, so that it also recovers a
+-- lost NAK for a run that a control flit found. It expires only with both
+-- channels empty, because NAK_RETRY outlasts a round trip.
 rule "hole timer expires"
-  !bm[0] & nqn = 0
-  & exists k: 1..WIN-1 do bm[k] endexists
+  !bm[0] & nqn = 0 & e != h & abn = 0 & ban = 0
 ==>
-  -- the run from E to the first held flit
-  for k: 1..WIN-1 do
-    if bm[k] & nqn = 0 then
+  -- the run from E to the first held flit, or to H
+  for k: 1..WIN do
+    if (k = dist(h, e) | (k < WIN & bm[k])) & nqn = 0 then
       cover "hole timer queues a run of two" k = 2;
+      cover "hole timer finds no held flit" k = dist(h, e);
       queue_run(e, k);
     endif;
   end;

@@ -161,8 +161,7 @@ rule "cycle"
   & (arrive != 0 | pick = 0)
   & (arrive != 2 | (pick <= WIN & pick >= dist(h, e)))
   & (!take | nak_q.kind != NAK_NONE)
-  & (!hole | (arrive = 0 & nqn = 0 & !bm[0]
-              & exists k: 1..WIN-1 do bm[k] endexists))
+  & (!hole | (arrive = 0 & nqn = 0 & !bm[0] & e != h))
 ==>
 var
   e0: seq_t;
@@ -333,11 +332,11 @@ begin
     endif;
   endif;
 
-  -- Hole timer: the run from E to the first held flit
+  -- Hole timer: the run from E to the first held flit, or to H
   if hole then
-    cover "hole timer queues a run of two" bm0[WIN-1] & !bm0[1];
-    for k: 1..WIN-1 do
-      if bm0[k] & nqn = 0 then
+    for k: 1..WIN do
+      if (k = dist(h0, e0) | (k < WIN & bm0[k])) & nqn = 0 then
+        cover "hole timer queues a run of two" k = 2;
         queue_run(e0, k);
       endif;
     end;
