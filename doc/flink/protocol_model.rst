@@ -181,7 +181,7 @@ timing follows Receive timing in the flit link architecture.
 
 In each cycle the model may take a data flit numbered from E-6 to E+2 or
 a control flit numbered from H to E+3, at most one in four cycles. These
-are the ranges the protocol model shows reachable. The encoder may take
+cover the ranges that the protocol model shows reachable. The encoder may take
 the presented NAK in any cycle, and the hole timer may expire in a cycle
 without a flit.
 
@@ -346,7 +346,7 @@ These hold in the models and need no change to the plan.
   filled hole of 127 flits releases 128, the walk takes 128 cycles and
   about 32 deliveries start meanwhile, so E-D peaks near 96. The protocol
   model, in which delivery may lag without bound, reaches the hold and
-  shows that it prevents an overwrite. Keep the hold, and exclude its
+  checks that no receive entry is overwritten while E is held. Keep the hold, and exclude its
   branch from coverage with this reason.
 - A duplicate never comes from more than one window behind E, so the
   duplicate span of 256 leaves a margin of 128. The decoder checks a flit
@@ -370,9 +370,10 @@ specification should state each one.
   the ack.
 - A go-back NAK carries E as its first number and a count of 1. The
   sender checks the first number and ignores the count.
-- A NAK is bound into whichever flit B sends next. In the model that is
-  always a control flit, since B sends no data, and A's control flits
-  carry no NAK, since A receives no data.
+- A control flit carries the next NAK just as a data flit does, so a NAK
+  leaves with whichever flit B sends next. In the model that is always a
+  control flit, since B sends no data. A's control flits carry no NAK,
+  since A receives no data.
 - A control flit whose number is behind H cannot occur, and the models
   treat one as an error. The receiver should ignore it.
 - While a go-back NAK is queued, new runs are not queued, because the
