@@ -23,7 +23,7 @@ not part of CI. If rumur is missing, install its Debian package
 (``apt-get install rumur``).
 
 The figures below are from one run of ``make model`` on a shared machine
-with 8 hardware threads and a load average near 20, as rumur reports them.
+with 8 hardware threads and a load average near 28, as rumur reports them.
 Expect the times to vary with the load. The same target also runs the
 bridge's two models.
 
@@ -38,7 +38,7 @@ bridge's two models.
    * - ``fl_replay``
      - 1,843,048
      - 12,124,081
-     - 93
+     - 60
    * - ``fl_rx_pipe``
      - 26,724
      - 122,460
