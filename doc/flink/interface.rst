@@ -582,6 +582,9 @@ RETRAIN_THRESH, the block requests a retrain.
 Receive sequence rules
 ----------------------
 
+The transmit and receive rules below were model-checked at a small size,
+as described in Flit link protocol models.
+
 The receiver keeps E, the next number expected in order; D, the next
 number to deliver; H, one past the highest number seen, as an offset from
 E of 0 to 128; and a bitmap of the flits held from E to E + 127. After
@@ -640,15 +643,17 @@ sent NAK counts SNAK_SENT or GNAK_SENT.
 Hole timer
 ~~~~~~~~~~
 
-While E is missing and a later flit is held, a hole timer runs in
-ACTIVE. It restarts from zero whenever E moves, when it fires, and on
-entry to ACTIVE. When it has run NAK_RETRY cycles it fires and queues the
-run from E up to the first held flit as a missing run, under the rules
-above (a selective NAK of up to 15 numbers, or else a go-back). This
-recovers a lost NAK or a lost replay without a go-back. When the flits
-after E were lost as well, nothing is held, and the sender's replay timer
-recovers them. NAK_RETRY should be above the NAK round trip and below
-REPLAY_TIMER.
+While E is missing and below H, a hole timer runs in ACTIVE, whether or
+not a later flit is held. It restarts from zero whenever E moves, when it
+fires, and on entry to ACTIVE. When it has run NAK_RETRY cycles while the
+NAK queue is empty and no go-back NAK is armed, it fires and queues the
+run from E up to the first held flit, or up to H when none is held, as a
+missing run under the rules above (a selective NAK of up to 15 numbers, or
+else a go-back). In a cycle in which a flit is classified it waits one
+cycle, so the queue takes one push a cycle. This recovers a lost NAK or a
+lost replay without a go-back, also when the last flits of a burst and the
+flit carrying their NAK were lost. NAK_RETRY should be above the NAK round
+trip and below REPLAY_TIMER.
 
 Delivery
 ~~~~~~~~
@@ -656,7 +661,16 @@ Delivery
 The flits from D to E - 1 are delivered in order, as four beats on
 consecutive cycles, and D steps past each flit when its first beat leaves.
 Delivery goes on in every link state, and only a flush or a reset stops
-it. An in-order flit that finds D equal to E bypasses the receive buffer.
+it. A delivery from the receive buffer does not start in a cycle in which
+a flit passes the decoder (``fd_rx_valid``), because its four reads would
+meet that flit's four writes bank by bank. It starts a cycle later, and a
+flit already in delivery never waits.
+
+An in-order flit bypasses the receive buffer when it finds D equal to E
+and no flit in delivery, that is, when the last delivery or bypass started
+four or more cycles before. A bypassed flit moves D and E together in the
+cycle it is classified, is not written to the buffer and sets no bit.
+Otherwise it is stored and delivered from the buffer.
 Delivery runs at the link's flit rate, so the backlog that a hole leaves
 persists under full load. It is bounded by the window, and it lets delivery
 go on through the next hole.
