@@ -1049,10 +1049,12 @@ Control and settings
    * - 0x020
      - REFRESH
      - 15:0
-     - 1024
+     - 256
      - RW
      - Cycles without a data or control flit after which a control flit
-       is sent.
+       is sent. It should be below REPLAY_TIMER, so a lost ack is repeated
+       before the sender's replay timer expires, because a duplicate does
+       not make the ack pending.
    * - 0x024
      - RETRAIN_THRESH
      - 7:0
