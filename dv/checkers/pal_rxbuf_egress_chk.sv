@@ -22,7 +22,7 @@ module pal_rxbuf_egress_chk (
     input logic         out_in_valid,
     input logic         out_in_ready,
     input logic [  3:0] out_count,
-    input logic [ 15:0] flight,
+    input logic [ 23:0] flight,
     input logic [  2:0] flight_total,
     input logic [  7:0] pkt_open,
     input logic [  7:0] abort_pending,
@@ -31,11 +31,13 @@ module pal_rxbuf_egress_chk (
     input logic [  2:0] sched_class
 );
 
-  localparam int CLASS_LIMIT = 3;
+  localparam int CLASS_LIMIT = 5;
+  localparam int FLIGHT_W = 3;
   localparam int OUT_DEPTH = 6;
 
-  int         follow [8];
+  int         follow      [8];
   logic [7:0] xoff_q;
+  logic       flight_over;
 
   // Egress beats hold until taken
   a_axis_hold :
@@ -77,11 +79,14 @@ module pal_rxbuf_egress_chk (
   a_back_behind :
   assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> req_valid);
 
+  always_comb begin
+    flight_over = 1'b0;
+    for (int c = 0; c < 8; c++)
+    if (int'(flight[c*FLIGHT_W+:FLIGHT_W]) > CLASS_LIMIT) flight_over = 1'b1;
+  end
+
   a_flight_limits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flight_total <= OUT_DEPTH && flight[1:0] <= CLASS_LIMIT && flight[3:2] <= CLASS_LIMIT &&
-      flight[5:4] <= CLASS_LIMIT && flight[7:6] <= CLASS_LIMIT && flight[9:8] <= CLASS_LIMIT &&
-      flight[11:10] <= CLASS_LIMIT && flight[13:12] <= CLASS_LIMIT && flight[15:14] <= CLASS_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) flight_total <= OUT_DEPTH && !flight_over);
 
   // A class waiting for its abort beat has no open packet and gets no cell
   a_abort_closed :
@@ -95,7 +100,7 @@ module pal_rxbuf_egress_chk (
   a_xoff_sched :
   assert property (@(posedge clk) disable iff (!rst_n) sched_valid |-> !xoff_q[sched_class]);
 
-  // At most three beats of a class follow its sampled XOFF
+  // At most five beats of a class follow its sampled XOFF
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xoff_q <= '0;
@@ -122,6 +127,12 @@ module pal_rxbuf_egress_chk (
 
   c_abort_sent :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tready && m_axis_tuser);
+
+  // One class fills its whole share of the pipeline
+  for (genvar c = 0; c < 8; c++) begin : g_full
+    c_class_full :
+    cover property (@(posedge clk) disable iff (!rst_n) int'(flight[c*FLIGHT_W+:FLIGHT_W]) == CLASS_LIMIT);
+  end
 
 endmodule
 

@@ -46,8 +46,8 @@ package pal_link_pkg;
   } link_state_e;
 
   // Cells that may sit between the receive store and the egress port, read
-  // and freed but not yet taken by the die
-  localparam int EGRESS_SLACK = 4;
+  // and freed but not yet taken by the die: the XOFF bound in beats
+  localparam int EGRESS_SLACK = 5;
 
   // Reset hold in cycles, and the cycles either side of its end in which an
   // INIT_ACK may or may not be noted, because the model sees flits at the port

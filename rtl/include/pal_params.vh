@@ -34,6 +34,9 @@ localparam PAL_RX_BANKS = 4;
 localparam PAL_RX_BANK_W = 2;
 localparam PAL_RX_RD_LAT = 3;
 
+// Egress beats of one class that may transfer after its XOFF is sampled
+localparam PAL_XOFF_BEATS = 5;
+
 // Per-class head cache
 localparam PAL_HEAD_CACHE = 8;
 localparam PAL_HEAD_VIS = 4;

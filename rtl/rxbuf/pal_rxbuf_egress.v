@@ -61,9 +61,11 @@ module pal_rxbuf_egress (
   localparam LAST_CLASS = PAL_CLASSES - 1;
 
   // Beats of one class past the scheduler, which bounds the beats that can
-  // still leave after its XOFF is sampled
-  localparam CLASS_LIMIT = 3;
-  localparam FLIGHT_W = 2;
+  // still leave after its XOFF is sampled. The limit covers the five cycles
+  // from scheduling a beat to scheduling again in its place, so one class
+  // alone runs at one beat per cycle.
+  localparam CLASS_LIMIT = PAL_XOFF_BEATS;
+  localparam FLIGHT_W = 3;
 
   // Beats past the scheduler in all. The output FIFO must hold every one of
   // them when TREADY stays low, and six cover the five-cycle loop at full rate.

@@ -7,7 +7,7 @@ module tb;
   localparam int CLASSES = 8;
   localparam int CELLS = 1024;
   localparam int ALLOC_W = 11;
-  localparam int XOFF_FOLLOW = 3;
+  localparam int XOFF_FOLLOW = 5;
   localparam int LATENCY_BUDGET = 8;
   localparam int MAX_ERRORS = 20;
 
@@ -386,8 +386,11 @@ module tb;
     for (int c = 0; c < CLASSES; c++) if (!m_xoff[c]) abort_guard[c] = 1'b0;
     if (flush_now) begin
       flush_now = 1'b0;
+      // An abort beat owed since an earlier flush may be in flight when XOFF
+      // rises, and may then leave as one of the beats that follow XOFF
+      for (int c = 0; c < CLASSES; c++)
+      if (!egress_open[c] || open_epoch[c] == (epoch & 8'hFF)) abort_guard[c] = m_xoff[c];
       model_restart(1'b1);
-      for (int c = 0; c < CLASSES; c++) abort_guard[c] = m_xoff[c];
     end
   endtask
 
@@ -484,6 +487,37 @@ module tb;
     end
   endtask
 
+  // Fill one class under XOFF until it holds at least n cells, then stop the flits
+  task automatic fill_class(int c, int n, int pmax);
+    traffic(100, 1'b1, 1, pmax, 100, 0, 8'hFF, 8'(1 << c));
+    while (used_of(c) < n) step();
+    gen_on = 1'b0;
+    run(8);
+  endtask
+
+  // Release a class's backlog and count the cycles with TREADY high that
+  // carry none of its beats once the first has left
+  task automatic drain_backlog(int c, int tready, output int gaps, output int moved);
+    int waiting;
+    bit started;
+    gaps           = 0;
+    moved          = 0;
+    started        = 1'b0;
+    tready_pct     = tready;
+    tready_low_run = 0;
+    xoff_fixed[c]  = 1'b0;
+    while (exp_q[c].size() != 0 && moved < CELLS) begin
+      waiting = exp_q[c].size();
+      step();
+      if (exp_q[c].size() != waiting) begin
+        started = 1'b1;
+        moved++;
+      end else if (started && m_axis_tready) begin
+        gaps++;
+      end
+    end
+  endtask
+
   // Test sequence
   initial begin
     int seed_value;
@@ -491,6 +525,10 @@ module tb;
     int start_beats;
     int start_cycle;
     int open_class;
+    int most_held;
+    int most_follow;
+    int gaps;
+    int moved;
 
     if ($value$plusargs("seed=%d", seed_value)) void'($urandom(seed_value));
     for (int c = 0; c < CLASSES; c++) alloc[c] = CELLS / CLASSES;
@@ -549,14 +587,82 @@ module tb;
     run(500);
     start_beats = beats;
     start_cycle = cycle;
-    run(2000);
-    $display("  egress %0d beats in %0d cycles for one class", beats - start_beats,
-             cycle - start_cycle);
-    // Three beats of a class in flight over the five-cycle egress loop
-    if ((beats - start_beats) * 5 < (cycle - start_cycle) * 3)
-      fail("egress below three beats in five cycles for a single class");
+    mark        = acc_cells[2];
+    most_held   = 0;
+    repeat (2000) begin
+      step();
+      if (used_of(2) > most_held) most_held = used_of(2);
+    end
+    $display("  egress %0d beats in %0d cycles for one class, %0d cells arrived, at most %0d held",
+             beats - start_beats, cycle - start_cycle, acc_cells[2] - mark, most_held);
+    // Flits bring 15 cells in 16 cycles, so a class that leaves at one
+    // beat per cycle never builds up a backlog
+    if (most_held > 16) fail($sformatf("class 2 built up %0d cells at full rate", most_held));
+    if (beats - start_beats < acc_cells[2] - mark - 16) fail("egress fell behind the flits");
     drain();
     end_case("one class at full rate");
+
+    begin_case("one class backlog at one beat per cycle");
+    for (int i = 0; i < 6; i++) begin
+      int c;
+      c = i % CLASSES;
+      fill_class(c, 100, 20);
+      drain_backlog(c, (i < 3) ? 100 : 60, gaps, moved);
+      $display("  class %0d: %0d beats, %0d cycles with TREADY high and no beat", c, moved, gaps);
+      if (moved < 100) fail($sformatf("class %0d backlog of %0d beats", c, moved));
+      if (gaps != 0) fail($sformatf("class %0d left a cycle with TREADY high unused", c));
+      drain();
+    end
+    end_case("one class backlog at one beat per cycle");
+
+    begin_case("XOFF rising on every pipeline position");
+    most_follow = 0;
+    for (int k = 0; k < 20; k++) begin
+      follow_max = 0;
+      fill_class(5, 60, 20);
+      tready_pct     = 100;
+      tready_low_run = 0;
+      xoff_fixed[5]  = 1'b0;
+      run(1 + k % 10);
+      xoff_fixed[5] = 1'b1;
+      // Second pass: TREADY low from the rise, so the beats in flight wait at
+      // the port and leave only after XOFF is high
+      if (k >= 10) tready_pct = 0;
+      run(12);
+      tready_pct     = 100;
+      tready_low_run = 0;
+      run(20);
+      $display("  XOFF after %0d cycles low%s: %0d beats followed", 1 + k % 10,
+               (k >= 10) ? ", TREADY low" : "", follow_max);
+      if (follow_max > most_follow) most_follow = follow_max;
+      drain();
+    end
+    if (most_follow != XOFF_FOLLOW)
+      fail($sformatf(
+           "at most %0d beats followed an XOFF, never the bound of %0d", most_follow, XOFF_FOLLOW));
+    end_case("XOFF rising on every pipeline position");
+
+    begin_case("flush with beats in flight");
+    mark = aborts;
+    for (int k = 0; k < 20; k++) begin
+      fill_class(3, 60, 20);
+      tready_pct     = (k >= 10) ? 70 : 100;
+      tready_low_run = 0;
+      xoff_fixed[3]  = 1'b0;
+      run(k % 10);
+      flush_now = 1'b1;
+      run(40);
+      drain();
+      // The class must come back at full rate with nothing left in flight
+      fill_class(3, 40, 20);
+      drain_backlog(3, 100, gaps, moved);
+      if (gaps != 0)
+        fail($sformatf("after a flush %0d cycles after release, %0d gaps", k % 10, gaps));
+      drain();
+    end
+    $display("  %0d abort beats", aborts - mark);
+    if (aborts == mark) fail("no flush caught an open packet");
+    end_case("flush with beats in flight");
 
     begin_case("seven classes under XOFF, one streaming");
     min_free = CELLS;
