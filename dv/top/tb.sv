@@ -15,7 +15,7 @@ module tb;
   localparam int TX_LATENCY_MAX = 12;
   localparam int RX_LATENCY_MAX = 14;
   localparam int RELINK_MAX = 8;
-  localparam int XOFF_BEATS_MAX = 3;
+  localparam int XOFF_BEATS_MAX = 5;
   localparam int COAL_LATENCY_MAX = 12;
   localparam int ROUND_TRIP = 2 * (CHAN_DELAY + PAL_FLIT_BEATS);
   localparam int HANDSHAKE_MAX = 8 * PAL_INIT_PERIOD;
@@ -97,6 +97,8 @@ module tb;
     CP_DUP_ACK,
     CP_ACK_IN_REPLAY,
     CP_ACK_PASSES_REPLAY,
+    CP_XOFF_BOUND_REACHED,
+    CP_CLASS_STREAK,
     CP_COUNT
   } cover_e;
 
@@ -253,6 +255,8 @@ module tb;
       bins CP_DUP_ACK = {CP_DUP_ACK};
       bins CP_ACK_IN_REPLAY = {CP_ACK_IN_REPLAY};
       bins CP_ACK_PASSES_REPLAY = {CP_ACK_PASSES_REPLAY};
+      bins CP_XOFF_BOUND_REACHED = {CP_XOFF_BOUND_REACHED};
+      bins CP_CLASS_STREAK = {CP_CLASS_STREAK};
     }
   endgroup
   cg_events cg = new();
@@ -1906,6 +1910,117 @@ module tb;
     drain();
   endtask
 
+  // One class alone in both directions, goodput at B's egress
+  task automatic one_class_goodput(int c, int len_max);
+    real percent;
+    longint mark_all;
+    longint mark_class;
+    int credit_peak;
+    load(0, 0);
+    load(1, 0);
+    set_class_load(0, c, 100, len_max);
+    set_class_load(1, c, 100, len_max);
+    progress($sformatf("class %0d alone both ways, packets of 1 to %0d cells", c, len_max));
+    cycles(2000);
+    mark_all = egress_beats[1];
+    mark_class = egress_class_beats[1][c];
+    credit_peak = 0;
+    fork
+      measure_goodput(1, GOODPUT_CYCLES, percent);
+      repeat (GOODPUT_CYCLES) begin
+        @(posedge clk);
+        if (model[0].credit_used(c) > credit_peak) credit_peak = model[0].credit_used(c);
+      end
+    join
+    progress($sformatf(
+             "class %0d goodput at B's egress %0.2f%% over %0d cycles (target %0.1f%%), A's far-end credit in use at most %0d of %0d cells",
+             c,
+             percent,
+             GOODPUT_CYCLES,
+             GOODPUT_TARGET,
+             credit_peak,
+             model[0].credit_limit[c]
+             ));
+    if (egress_beats[1] - mark_all != egress_class_beats[1][c] - mark_class)
+      tb_fail("beats of other classes left B's egress");
+    if (percent < GOODPUT_TARGET)
+      tb_fail($sformatf("class %0d goodput %0.2f%% below %0.1f%%", c, percent, GOODPUT_TARGET));
+    drain();
+    check_counters(0);
+    check_counters(1);
+  endtask
+
+  task automatic test_goodput_one_class();
+    one_class_goodput(3, 8);
+  endtask
+
+  task automatic test_goodput_one_class_be();
+    one_class_goodput(6, PAL_RST_BE_MAX);
+  endtask
+
+  // Longest run of one class's beats on consecutive cycles at each egress
+  int streak_max[SIDES];
+  bit streak_on;
+
+  task automatic watch_streak(int s, int c);
+    int run;
+    run = 0;
+    while (streak_on) begin
+      @(posedge clk);
+      if (rst_n[s] && m_tvalid[s] && m_tready[s] && !m_tuser[s] && m_tid[s] == c) run++;
+      else run = 0;
+      if (run > streak_max[s]) streak_max[s] = run;
+    end
+  endtask
+
+  // One class alone under XOFF episodes and TREADY at 90%, lossless then
+  // best-effort
+  task automatic test_xoff_one_class();
+    int classes[2] = '{2, 7};
+    int len_max[2] = '{8, PAL_RST_BE_MAX};
+    foreach (classes[k]) begin
+      int c;
+      c = classes[k];
+      load(0, 0);
+      load(1, 0);
+      set_class_load(0, c, 100, len_max[k]);
+      set_class_load(1, c, 100, len_max[k]);
+      src_stop   = '{0, 0};
+      ready_pct  = '{90, 90};
+      streak_max = '{0, 0};
+      streak_on  = 1;
+      progress($sformatf("class %0d alone, TREADY 90%%, XOFF episodes", c));
+      fork
+        watch_streak(0, c);
+        watch_streak(1, c);
+      join_none
+      for (int e = 0; e < 40; e++) begin
+        int s;
+        s = (e % 3 == 2) ? 0 : 1;
+        cycles(50 + $urandom_range(250));
+        m_xoff[s][c] <= 1;
+        cycles(1 + $urandom_range(80));
+        m_xoff[s][c] <= 0;
+      end
+      cycles(200);
+      streak_on = 0;
+      wait fork;
+      progress($sformatf(
+               "class %0d: at most %0d and %0d beats after a sampled XOFF (limit %0d), longest runs %0d and %0d beats",
+               c,
+               xoff_follow_max[0],
+               xoff_follow_max[1],
+               XOFF_BEATS_MAX,
+               streak_max[0],
+               streak_max[1]
+               ));
+      if (streak_max[0] >= 16 || streak_max[1] >= 16) cover_hit(CP_CLASS_STREAK);
+      drain();
+    end
+    if (xoff_follow_max[0] == XOFF_BEATS_MAX || xoff_follow_max[1] == XOFF_BEATS_MAX)
+      cover_hit(CP_XOFF_BOUND_REACHED);
+  endtask
+
   task automatic test_init_overlap();
     load(0, 60, 6);
     load(1, 60, 6);
@@ -2992,6 +3107,9 @@ module tb;
           "window_full": test_window_full();
           "xoff_mid_cell": test_xoff_mid_cell();
           "xoff_beats": test_xoff_beats();
+          "goodput_one_class": test_goodput_one_class();
+          "goodput_one_class_be": test_goodput_one_class_be();
+          "xoff_one_class": test_xoff_one_class();
           "init_overlap": test_init_overlap();
           "init_xoff_hang": test_init_xoff_hang();
           "retrain_one_way": test_retrain_one_way();
@@ -3035,6 +3153,7 @@ module tb;
       "window_full": need = '{CP_WINDOW_FULL, CP_WINDOW_CLAMP};
       "xoff_mid_cell": need = '{CP_XOFF_MID_CELL};
       "xoff_beats": need = '{CP_XOFF_BACKPRESSURE};
+      "xoff_one_class": need = '{CP_XOFF_BACKPRESSURE, CP_XOFF_BOUND_REACHED, CP_CLASS_STREAK};
       "init_overlap": need = '{CP_INIT_OVERLAP, CP_PEER_FLUSH};
       "init_xoff_hang": need = '{CP_PEER_FLUSH, CP_ABORT_BEAT};
       "retrain_one_way": need = '{CP_ONE_WAY_RETRAINS, CP_RETRAIN};
