@@ -24,6 +24,8 @@ module pal_rxbuf_egress_chk (
     input logic [  3:0] out_count,
     input logic [ 23:0] flight,
     input logic [  2:0] flight_total,
+    input logic [  7:0] room_q,
+    input logic         total_room_q,
     input logic [  7:0] pkt_open,
     input logic [  7:0] abort_pending,
     input logic         sched_valid,
@@ -38,6 +40,7 @@ module pal_rxbuf_egress_chk (
   int         follow      [8];
   logic [7:0] xoff_q;
   logic       flight_over;
+  logic [7:0] room_want;
 
   // Egress beats hold until taken
   a_axis_hold :
@@ -81,12 +84,19 @@ module pal_rxbuf_egress_chk (
 
   always_comb begin
     flight_over = 1'b0;
-    for (int c = 0; c < 8; c++)
-    if (int'(flight[c*FLIGHT_W+:FLIGHT_W]) > CLASS_LIMIT) flight_over = 1'b1;
+    for (int c = 0; c < 8; c++) begin
+      if (int'(flight[c*FLIGHT_W+:FLIGHT_W]) > CLASS_LIMIT) flight_over = 1'b1;
+      room_want[c] = int'(flight[c*FLIGHT_W+:FLIGHT_W]) < CLASS_LIMIT;
+    end
   end
 
   a_flight_limits :
   assert property (@(posedge clk) disable iff (!rst_n) flight_total <= OUT_DEPTH && !flight_over);
+
+  // The registered room follows the counts
+  a_room_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      room_q == room_want && total_room_q == (int'(flight_total) < OUT_DEPTH));
 
   // A class waiting for its abort beat has no open packet and gets no cell
   a_abort_closed :
@@ -160,6 +170,8 @@ bind pal_rxbuf_egress pal_rxbuf_egress_chk u_egress_chk (
     .out_count    (out_count),
     .flight       (flight),
     .flight_total (flight_total),
+    .room_q       (room_q),
+    .total_room_q (total_room_q),
     .pkt_open     (pkt_open),
     .abort_pending(abort_pending),
     .sched_valid  (sched_valid),

@@ -101,6 +101,8 @@ module pal_rxbuf_egress (
   // Scheduler state
   reg     [     PAL_CLASSES*FLIGHT_W-1:0] flight;
   reg     [                  TOTAL_W-1:0] flight_total;
+  reg     [              PAL_CLASSES-1:0] room_q;
+  reg                                     total_room_q;
   reg     [              PAL_CLASSES-1:0] pkt_open;
   reg     [              PAL_CLASSES-1:0] abort_pending;
   reg                                     turn_valid;
@@ -112,8 +114,8 @@ module pal_rxbuf_egress (
   wire                                    back_drop;
   wire                                    pop;
   reg     [              PAL_CLASSES-1:0] pop_class;
-  reg     [              PAL_CLASSES-1:0] room;
-  wire                                    total_room;
+  reg     [     PAL_CLASSES*FLIGHT_W-1:0] flight_next;
+  wire    [                  TOTAL_W-1:0] flight_total_next;
   reg     [              PAL_CLASSES-1:0] cell_req;
   reg     [              PAL_CLASSES-1:0] abort_req;
   wire                                    issue_ok;
@@ -173,28 +175,26 @@ module pal_rxbuf_egress (
   assign read_taken = req_take & ~req_abort;
   assign read_class = req_class;
 
-  // Room per class and in all. A beat leaving the port frees its place at
-  // the next edge, which keeps TREADY out of the scheduler and the queues.
+  // Beats leaving the port. A beat frees its place at the next edge, which
+  // keeps TREADY out of the scheduler and the queues.
   assign pop = m_axis_tvalid & m_axis_tready;
 
   always @(*) begin
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
       pop_class[c] = pop & (m_axis_tid == c[PAL_CLASS_W-1:0]);
-      room[c] = flight[c*FLIGHT_W+:FLIGHT_W] < CLASS_LIMIT;
     end
   end
 
-  assign total_room = flight_total < OUT_DEPTH;
   // The entry behind the request lets the scheduler go on without waiting
   // for the store's rd_ready, which depends on the write steering.
-  assign issue_ok   = ~lk_flush & ~back_valid & total_room;
+  assign issue_ok = ~lk_flush & ~back_valid & total_room_q;
 
   // Requests per class. A class owing an abort beat never reaches the cell
   // choice, because its abort request wins whenever its cells could go.
   always @(*) begin
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
-      abort_req[c] = abort_pending[c] & ~xoff_s1[c] & room[c];
-      cell_req[c]  = (head_count[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) & ~xoff_s1[c] & room[c];
+      abort_req[c] = abort_pending[c] & ~xoff_s1[c] & room_q[c];
+      cell_req[c]  = (head_count[c*CNT_W+:CNT_W] != {CNT_W{1'b0}}) & ~xoff_s1[c] & room_q[c];
     end
   end
 
@@ -341,21 +341,35 @@ module pal_rxbuf_egress (
   end
 
   // Count beats past the scheduler
+  always @(*) begin
+    for (c = 0; c < PAL_CLASSES; c = c + 1) begin
+      flight_next[c*FLIGHT_W+:FLIGHT_W] = flight[c*FLIGHT_W+:FLIGHT_W]
+          + {{(FLIGHT_W - 1) {1'b0}}, sched_valid && sched_class == c[PAL_CLASS_W-1:0]}
+          - {{(FLIGHT_W - 1) {1'b0}}, pop_class[c]}
+          - {{(FLIGHT_W - 1) {1'b0}}, req_drop && req_class == c[PAL_CLASS_W-1:0]}
+          - {{(FLIGHT_W - 1) {1'b0}}, back_drop && back_class == c[PAL_CLASS_W-1:0]};
+    end
+  end
+
+  assign flight_total_next = flight_total + {{(TOTAL_W - 1) {1'b0}}, sched_valid}
+      - {{(TOTAL_W - 1) {1'b0}}, pop} - {{(TOTAL_W - 1) {1'b0}}, req_drop}
+      - {{(TOTAL_W - 1) {1'b0}}, back_drop};
+
+  // Register the room left with the counts, so that no compare sits between
+  // the counters and the class choice
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight       <= {(PAL_CLASSES * FLIGHT_W) {1'b0}};
       flight_total <= {TOTAL_W{1'b0}};
+      room_q       <= {PAL_CLASSES{1'b1}};
+      total_room_q <= 1'b1;
     end else begin
+      flight       <= flight_next;
+      flight_total <= flight_total_next;
       for (c = 0; c < PAL_CLASSES; c = c + 1) begin
-        flight[c*FLIGHT_W+:FLIGHT_W] <= flight[c*FLIGHT_W+:FLIGHT_W]
-            + {{(FLIGHT_W - 1) {1'b0}}, sched_valid && sched_class == c[PAL_CLASS_W-1:0]}
-            - {{(FLIGHT_W - 1) {1'b0}}, pop_class[c]}
-            - {{(FLIGHT_W - 1) {1'b0}}, req_drop && req_class == c[PAL_CLASS_W-1:0]}
-            - {{(FLIGHT_W - 1) {1'b0}}, back_drop && back_class == c[PAL_CLASS_W-1:0]};
+        room_q[c] <= flight_next[c*FLIGHT_W+:FLIGHT_W] < CLASS_LIMIT;
       end
-      flight_total <= flight_total + {{(TOTAL_W - 1) {1'b0}}, sched_valid}
-          - {{(TOTAL_W - 1) {1'b0}}, pop} - {{(TOTAL_W - 1) {1'b0}}, req_drop}
-          - {{(TOTAL_W - 1) {1'b0}}, back_drop};
+      total_room_q <= flight_total_next < OUT_DEPTH;
     end
   end
 
