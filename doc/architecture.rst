@@ -159,6 +159,97 @@ cycle. A flit takes four cycles on the wire, so the walk keeps up with
 any ack pattern. The window check runs ahead of commit by a pipeline of at
 most two flits, which the 32 descriptors of headroom absorb.
 
+Egress scheduler
+----------------
+
+The egress scheduler in ``pal_rxbuf`` picks at most one class per cycle
+and sends the head cell of its queue to the receive store's read port. A
+scheduled beat keeps a place in its class's count from the cycle it is
+scheduled until the edge at which the die takes it. A class may hold
+``PAL_XOFF_BEATS`` (5) places, and all classes together six, which is
+the depth of the output FIFO that keeps beats while ``m_axis_tready`` is
+low. The class's limit is also the XOFF bound, because the scheduler
+never picks a class whose sampled XOFF is high and every beat past it
+will leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step of one beat
+   * - 0
+     - Class choice from the XOFF sampled at the edge before and the
+       places left, dequeue of head-cache entry 0.
+   * - 1
+     - Read request register and the bank check against the cell write.
+       The cell is freed and its credit released when the read is taken.
+   * - 2
+     - Macro read from the registered address.
+   * - 3
+     - Macro output, bank select.
+   * - 4
+     - Read data register, beat on ``m_axis`` (or into the output FIFO).
+   * - 5
+     - A beat taken at the edge that ends cycle 4 has freed its place,
+       and the class can be chosen for it.
+
+A place therefore comes back five cycles after it was taken, and five
+places let one class alone be chosen in every cycle. Every beat of a
+class that XOFF stops is already counted in those five, and with TREADY
+high four of them are still to leave when XOFF is sampled.
+
+Three ways of reaching one beat per cycle for one class were weighed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Approach
+     - Outcome
+   * - Shorten the loop to three cycles
+     - Rejected. The read alone takes three cycles, so the class choice
+       would have to drive the store address in the cycle that
+       ``m_xoff`` and ``m_axis_tready`` arrive. That puts the round-robin
+       search, the head-cache select and the bank check between the
+       input ports and the macro inputs in one cycle, which the pipeline
+       is built to avoid at 400 MHz.
+   * - Fetch ahead and squash
+     - Rejected. The bound stays at three, but dequeue, cell free and
+       credit release must wait until a beat leaves, the scheduler must
+       read up to five head-cache entries ahead where four are visible,
+       and squashed cells need a second read that meets bank conflicts
+       again. It adds a squash and re-fetch path to the scheduler.
+   * - Raise the bound to five beats
+     - Chosen. The per-class counters grow by one bit, and the room left
+       in each is registered with the counts, so no compare sits in front
+       of the class choice. The read path and the release timing are
+       unchanged, and the scheduler keeps more than 800 ps of slack
+       before buffering (``make synth-rxbuf``). The cost falls on the
+       die, which must take five beats of each class after it raises XOFF
+       instead of three, 40 beats (2.5 KB) over eight classes instead of
+       24.
+
+The bound may not exceed eight beats, the most that the die holds of each
+class, so a later change to the store read latency has three beats of
+room.
+
+One class alone
+~~~~~~~~~~~~~~~
+
+With every register at its reset value and one class loaded in both
+directions, ``make top-goodput_one_class`` (lossless) and ``make
+top-goodput_one_class_be`` (best-effort) measure 93.75% of the raw rate
+at the far egress, which is the payload share of a flit (15 slots of 16).
+The die credits (CREDIT_CAP 64), the admission thresholds (MIN 64, ALPHA
+3), deficit round robin (QUANTUM 15) and the far-end credit loop therefore
+do not hold the class below the link in those runs. The far-end credit in use peaks at 46 of the 128 cells of
+CREDIT_LIMIT and RX_ALLOC, so the credit loop has room. The testbench die
+uses each die credit at once, so the run does not show how slow a die can
+be before CREDIT_CAP (64 at reset) limits it. At one credit per cycle, 64
+outstanding credits cover a die that takes up to about 64 cycles from a
+credit to its beat, which is an estimate and was not run.
+
 Memories
 --------
 

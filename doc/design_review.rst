@@ -89,7 +89,8 @@ First review
        a bound given in cycles is broken.
      - medium
      - The XOFF bound is in beats. No new cell of the class is scheduled,
-       and at most 3 beats already in the pipeline follow.
+       and at most 3 beats already in the pipeline follow (5 since
+       finding 21).
      - ``xoff_beats``, unit-rxbuf
    * - 9
      - A control flit requested at the same boundary as a ready data flit
@@ -230,3 +231,33 @@ Protocol model in the interface specification.
        held.
      - ``model_m4_late_ack`` (assertion ``a_read_held`` on in every
        test), ``model/replay.m``
+
+Review of the landed RTL
+------------------------
+
+This finding came from a review of the RTL after it had landed. It was
+fixed in the RTL and in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - One class alone gets 60% of the egress port. At most 3 of its
+       beats may be past the egress scheduler, and a place takes five
+       cycles to come back, so a die that sends its bulk traffic in one
+       class fills the far receive buffer, far-end credit stops and the
+       sender stalls at 60% of the link. The goodput target was measured
+       only with every class loaded.
+     - high
+     - The per-class limit of the egress scheduler, which is also the
+       XOFF bound, is raised from 3 to 5 beats (``PAL_XOFF_BEATS``), so it
+       covers the five-cycle loop. The interface specification gives the
+       new bound and the one-beat-per-cycle rate of a class alone.
+     - ``goodput_one_class``, ``goodput_one_class_be``,
+       ``xoff_one_class``, ``xoff_beats``, unit-rxbuf

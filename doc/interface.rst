@@ -281,18 +281,30 @@ beat. Within a class, cells leave in the order they were received. The
 order between classes is otherwise free.
 
 ``m_axis_tvalid`` and the beat stay stable until the die takes the beat
-with ``m_axis_tready``, as AXI4-Stream requires. Each cell freed at egress
-adds one to the class's released total, which returns as far-end credit.
+with ``m_axis_tready``, as AXI4-Stream requires. A cell is freed when it is
+read from the receive store for egress, which is before its beat leaves the
+port. At most ``PAL_XOFF_BEATS`` (5) cells of a class are read and not yet
+taken by the die at any time. Each cell freed adds one to the class's
+released total, which returns as far-end credit.
+
+With the other classes idle, a class with cells queued leaves at one beat
+per cycle while ``m_axis_tready`` is high and its XOFF is low. It misses a
+cycle only when a cell write takes the bank of its next read (see
+Collisions). The port therefore runs at full rate with one class loaded
+as well as with several.
 
 XOFF
 ~~~~
 
 ``m_xoff[c]`` stops class ``c``. Once it is sampled high at an edge, at
-most 3 beats of class ``c`` transfer at later edges until it is sampled low
-again, however long ``m_axis_tready`` stays low. The bound is in beats
-because beats already read from the store cannot be withdrawn. The other
-classes continue. No abort beat is sent for a class while its XOFF is
-high.
+most ``PAL_XOFF_BEATS`` (5) beats of class ``c`` transfer at later edges
+until it is sampled low again, however long ``m_axis_tready`` stays low.
+The bound is in beats because beats already read from the store cannot be
+withdrawn, and the die must be able to take that many beats of every
+class after it raises XOFF. The other classes continue. An abort beat
+counts as a beat of its class in this bound. No abort beat owed by a
+flush after XOFF was sampled high leaves while XOFF stays high, but one
+owed before may already be on its way and leave among the five.
 
 Abort beat
 ~~~~~~~~~~

@@ -297,17 +297,17 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 27
+     - 28
    * - Worst path slack before buffering
-     - -236.4
+     - -246.3
    * - Total negative slack before buffering
-     - -1,483.1
+     - -2,822.2
    * - Cells
-     - 138,109
+     - 137,965
    * - Registers
-     - 23,847
+     - 23,864
    * - Cell area
-     - 87,971.7
+     - 87,982.1
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
@@ -318,7 +318,13 @@ through the minimum-gap and free-pool sums of the admission accounting
 (``u_adm.u_acct``). It meets the clock by the estimate with little to
 spare.
 
-Synthesis of each unit alone (``make synth-units``):
+Synthesis of each unit alone (``make synth-units``). After the egress XOFF
+bound was raised to five beats, ``make synth`` and ``make synth-rxbuf``
+were run again. The other rows come from the RTL before that change, which
+for those units differs only by a localparam in ``pal_params.vh`` that they
+do not use. The worst path of ``rxbuf`` is in the walk of its cell queue,
+as before, and the egress scheduler keeps more than 800 ps of slack before
+buffering.
 
 .. list-table::
    :header-rows: 1
@@ -366,10 +372,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 0
      - PASS
    * - rxbuf
-     - 45
-     - -120.8
-     - 42,303
-     - 28,956.6
+     - 13
+     - -190.7
+     - 41,450
+     - 28,923.4
      - 10
      - PASS
    * - lnk
@@ -451,15 +457,15 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
    * - rxbuf
-     - 81,680
+     - 77,542
      - 10
-     - 75,423
-     - 653.3
-     - 0.1
-     - 77,450 of 77,450
+     - 75,339
+     - 658.9
+     - -5.1
+     - 75,275 of 75,275
      - 0
      - Equal
-     - PASS
+     - FAIL
    * - lnk
      - 7,836
      - 0
@@ -471,8 +477,14 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
 
-The hold slack of ``rxbuf`` (0.1 ps, at a cell-store macro data pin at the
-fast corner) is the smallest margin of the layout.
+The ``rxbuf`` row is from ``make pnr-rxbuf`` after the egress XOFF bound
+was raised to five beats, and the other rows are from the RTL before that
+change. ``rxbuf`` misses hold by 5.1 ps (15.4 ps in all) at the cell-store
+macro data pins at the fast corner. The hold repair stops at the flow's
+limit on inserted buffers, which is a share of the cell count, in this run
+as it did in the one before. The RTL before the change passed in the same
+flow with 0.1 ps, and runs with HOLD_SLACK_MARGIN 10 and 30 missed by 7.7
+and 5.2 ps. The egress logic is not on these paths.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC

@@ -111,8 +111,8 @@ Checks that are always on
 * A NAK requested by the receiver model leaves within 600 cycles.
 * Die credits held by the die never exceed CREDIT_CAP
   (``a_die_credit``), and no credit names class 6 or 7.
-* At most 3 beats of a class transfer at edges after its ``m_xoff`` is
-  sampled high (``a_xoff_beats``).
+* At most ``PAL_XOFF_BEATS`` (5) beats of a class transfer at edges after
+  its ``m_xoff`` is sampled high (``a_xoff_beats``).
 * No port takes or offers a transfer in reset or at the first edge after
   it (``a_reset_quiet``). The egress holds its beat under backpressure,
   each flit is four consecutive beats, the retrain request is held until
@@ -146,6 +146,17 @@ Tests
      - All classes loaded both ways, no errors, 2,000 cycles to settle.
      - Payload goodput at B's egress over 20,000 cycles is at least 92% of
        64 bytes per cycle.
+   * - ``goodput_one_class``
+     - Lossless class 3 alone both ways, packets of 1 to 8 cells, every
+       register at reset, 2,000 cycles to settle.
+     - Payload goodput of class 3 at B's egress over 20,000 cycles is at
+       least 92% of 64 bytes per cycle, and no other class leaves. Prints
+       the peak far-end credit in use at A. Counters as in ``smoke``.
+   * - ``goodput_one_class_be``
+     - As ``goodput_one_class`` with best-effort class 6 and packets of 1
+       to BE_MAX (32) cells.
+     - As ``goodput_one_class``. Packets refused at admission count only
+       against the goodput.
    * - ``latency``
      - Sixteen single-cell packets on an idle link, the last eight with
        REFRESH 37 and COAL_BOUND 3 so that control flits meet data flits.
@@ -209,6 +220,13 @@ Tests
      - Random XOFF on every class every 10 to 40 cycles, with TREADY at
        50% and 60%.
      - The XOFF beat bound.
+   * - ``xoff_one_class``
+     - Lossless class 2 alone both ways, then best-effort class 7 alone,
+       with TREADY at 90% on both sides and 40 XOFF episodes of 1 to 81
+       cycles on the loaded class, two at B for each one at A.
+     - The XOFF beat bound and the scoreboard. Prints the most beats that
+       followed a sampled XOFF and the longest run of the class's beats on
+       consecutive cycles.
    * - ``init_overlap``
      - Software re-init of A, then of B 36 cycles later.
      - Both return to ACTIVE. Loss only as allowed.
@@ -312,6 +330,44 @@ Tests
        read of the transmit store. Every lossless cell is delivered once,
        counters as in ``smoke``.
 
+Egress cases of the receive buffer unit test
+--------------------------------------------
+
+``make unit-rxbuf`` drives ``pal_rxbuf`` alone with accepted flits and
+judges every egress beat with its own model of the egress rules of the
+interface specification. The cases below cover the rate of one class and
+the XOFF bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - One class at full rate
+     - Flits of 15 slots of class 2 every four cycles, TREADY high, for
+       2,000 cycles.
+     - The class never holds more than 16 cells, and its beats stay
+       within 16 cells of the cells that arrived.
+   * - One class backlog at one beat per cycle
+     - 100 cells of one class held by XOFF, then XOFF low with TREADY at
+       100% (three classes) and 60% (three classes). No flits arrive.
+     - From the first beat until the backlog is gone, every cycle with
+       TREADY high carries a beat of the class.
+   * - XOFF rising on every pipeline position
+     - Class 5 with a backlog, XOFF low for 1 to 10 cycles and then high,
+       once with TREADY high and once with TREADY low for the 12 cycles
+       after the rise.
+     - At most five beats follow each rise, and five follow at least
+       once. Cell order and the counts of held cells.
+   * - Flush with beats in flight
+     - Class 3 with a backlog, a flush 0 to 9 cycles after XOFF falls,
+       TREADY at 100% and 70%.
+     - Abort beats and the cells that may still leave obey the flush
+       rules, and a new backlog of the class then leaves at one beat per
+       cycle.
+
 Cover points
 ------------
 
@@ -358,6 +414,10 @@ when it does not reach the points listed for it.
      - A class holds a partly sent cell with no far-end credit, a beat of
        a class waits under TREADY low with its XOFF high.
      - ``xoff_mid_cell``, ``xoff_beats``
+   * - ``CP_XOFF_BOUND_REACHED``, ``CP_CLASS_STREAK``
+     - Exactly ``PAL_XOFF_BEATS`` beats follow a sampled XOFF, and one
+       class leaves 16 beats or more on consecutive cycles at one egress.
+     - ``xoff_one_class``
    * - ``CP_INIT_OVERLAP``, ``CP_ONE_WAY_RETRAINS``
      - Two re-inits 36 cycles apart, five retrains with one-way traffic.
      - ``init_overlap``, ``retrain_one_way``
@@ -411,7 +471,9 @@ Status
 
 Every test was run with seed 1 in the simulator, and ``random`` also with
 seeds 2, 3 and 4 (``SEEDS_random`` in the Makefile). The figures below come
-from one run of ``make top-goodput top-latency top-errors top-retrain``.
+from one run of ``make top-goodput top-latency top-errors top-retrain``,
+and the one-class figures from ``make top-goodput_one_class
+top-goodput_one_class_be`` on the RTL with the XOFF bound at five beats.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +487,14 @@ from one run of ``make top-goodput top-latency top-errors top-retrain``.
      - 92%
      - 93.7%
      - ``top-goodput``
+   * - Goodput at B's egress, lossless class 3 alone
+     - 92%
+     - 93.75%
+     - ``top-goodput_one_class``
+   * - Goodput at B's egress, best-effort class 6 alone
+     - 92%
+     - 93.75%
+     - ``top-goodput_one_class_be``
    * - Worst ingress to PHY latency
      - 12 cycles
      - 11 cycles
@@ -442,14 +512,14 @@ from one run of ``make top-goodput top-latency top-errors top-retrain``.
      - 7, 8 cycles
      - ``top-retrain``
 
-``make test`` runs the unit tests and all 30 top-level tests in about a
-minute and a half on 8 cores. ``model_m1_link_drop`` and
-``model_m2_reset_reuse`` fail, because TAGS.PEER_VALID reads zero in ACTIVE
-on both bridges. Every other check of those two tests passes in the
-simulator. In Verilator, ``model_m3_dup_ack``, ``model_m4_late_ack`` and
-``smoke`` pass, and the other two stop at the first PEER_VALID error, so
-their later checks were not reached there. The other 25 tests were not
-rerun in Verilator after these additions.
+``make test`` runs the unit tests and all 33 top-level tests. In its last
+run (``make test JOBS=3`` on a shared machine) all 53 runs passed, the two
+``model_m*`` tests that once failed on TAGS.PEER_VALID among them. In
+Verilator, ``model_m3_dup_ack``, ``model_m4_late_ack``, ``smoke`` and
+``xoff_one_class`` pass. ``model_m1_link_drop`` and ``model_m2_reset_reuse``
+stopped at the first PEER_VALID error there when they were last run, and
+were not run in Verilator again. The other tests were not rerun in
+Verilator after these additions.
 
 Limits of the testbench
 -----------------------
@@ -457,9 +527,10 @@ Limits of the testbench
 The model sees the link only at the ports, so some checks carry a margin
 or are not made:
 
-* The receive allocation check (step 6) assumes that up to 4 cells of a
-  class may have been read from the receive store without leaving the
-  egress port. It rejects a flit only when it overflows the allocation
+* The receive allocation check (step 6) assumes that up to
+  ``PAL_XOFF_BEATS`` (5) cells of a class may have been read from the
+  receive store without leaving the egress port, as the interface
+  specification allows. It rejects a flit only when it overflows the allocation
   with that margin. Normal traffic never reaches the check, and no test
   programs CREDIT_LIMIT above the peer's RX_ALLOC to reach it.
 * The model enters FAILED on a retrain entry past RETRAIN_LIMIT that it
