@@ -50,6 +50,7 @@ module pal_rxbuf (
   localparam HOLD_BITS = PAL_NEW_CELLS * PAL_CELL_BITS;
   localparam TOTAL_W = PAL_SLOT_W + 1;
   localparam CELLS_W = 3;
+  localparam INDEX_W = 2;
   localparam PART_W = 2;
   localparam [CELLS_W-1:0] ONE_CELL = 1;
   localparam CNT_W = PAL_HEAD_CNT_W;
@@ -64,6 +65,8 @@ module pal_rxbuf (
   reg     [              PAL_NEW_CELLS-1:0] hold_eop;
   reg     [                PAL_CLASS_W-1:0] hold_class;
   reg     [                    CELLS_W-1:0] hold_left;
+  reg     [                    INDEX_W-1:0] hold_index;
+  wire    [              PAL_CELL_BITS-1:0] hold_cell;
 
   // Enqueue stage
   reg                                       enq_valid_s1;
@@ -149,6 +152,7 @@ module pal_rxbuf (
     if (!rst_n) begin
       part_count <= {PART_W{1'b0}};
       hold_left  <= {CELLS_W{1'b0}};
+      hold_index <= {INDEX_W{1'b0}};
       hold_class <= {PAL_CLASS_W{1'b0}};
       hold_eop   <= {PAL_NEW_CELLS{1'b0}};
     end else if (lk_flush) begin
@@ -157,26 +161,31 @@ module pal_rxbuf (
     end else if (acc) begin
       part_count <= acc_total[PART_W-1:0];
       hold_left  <= acc_cells;
+      hold_index <= {INDEX_W{1'b0}};
       hold_class <= rc_acc_class;
       hold_eop   <= rc_acc_eop;
     end else if (store_wr_fire) begin
-      hold_left <= hold_left - 1'b1;
-      hold_eop  <= {1'b0, hold_eop[PAL_NEW_CELLS-1:1]};
+      hold_left  <= hold_left - 1'b1;
+      hold_index <= hold_index + 1'b1;
+      hold_eop   <= {1'b0, hold_eop[PAL_NEW_CELLS-1:1]};
     end
   end
 
+  // Completed cells stay in place and are picked by index, because a
+  // 2,048-bit shift register of direct flop-to-flop paths fails hold after
+  // clock tree synthesis
   always @(posedge clk) begin
     if (acc) begin
       part_data <= acc_part;
       hold_data <= acc_stream[HOLD_BITS-1:0];
-    end else if (store_wr_fire) begin
-      hold_data <= {{PAL_CELL_BITS{1'b0}}, hold_data[HOLD_BITS-1:PAL_CELL_BITS]};
     end
   end
 
+  assign hold_cell = hold_data[hold_index*PAL_CELL_BITS+:PAL_CELL_BITS];
+
   // Write one completed cell per cycle
   assign store_wr_valid = (hold_left != {CELLS_W{1'b0}}) & ~lk_flush;
-  assign store_wr_fire  = store_wr_valid & store_wr_ready;
+  assign store_wr_fire = store_wr_valid & store_wr_ready;
 
   // Enqueue the cell written last cycle
   always @(posedge clk or negedge rst_n) begin
@@ -234,7 +243,7 @@ module pal_rxbuf (
       .rst_n        (rst_n),
       .clear        (lk_flush),
       .wr_valid     (store_wr_valid),
-      .wr_data      (hold_data[PAL_CELL_BITS-1:0]),
+      .wr_data      (hold_cell),
       .wr_ready     (store_wr_ready),
       .wr_cell      (store_wr_cell),
       .rd_valid     (store_rd_valid),
