@@ -37,6 +37,7 @@ module pal_pack_chk (
 
   localparam logic [2:0] INIT = 3'd1;
   localparam logic [2:0] ACTIVE = 3'd2;
+  localparam logic [2:0] RETRAIN = 3'd3;
 
   // Track the beat number on the PHY
   logic [1:0] beat;
@@ -125,12 +126,15 @@ module pal_pack_chk (
   ) == $past(
       rp_next_seq
   ));
+  // A replayed flit is taken at a data boundary, or fetched ahead in a retrain
   a_take_gate :
   assert property (@(posedge clk) disable iff (!rst_n) pk_rpl_take |-> $past(
       rp_rpl_valid
-  ) && $past(
+  ) && ($past(
       lk_tx_en
-  ));
+  ) || $past(
+      lk_state
+  ) == RETRAIN));
   a_one_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {pk_commit_valid, pk_rpl_take, pk_ctrl_done}
@@ -198,8 +202,26 @@ module pal_pack_sched_chk (
     input logic [2:0] take,
     input logic carry_valid,
     input logic [2:0] carry_class,
-    input logic [1:0] carry_slots
+    input logic [1:0] carry_slots,
+    input logic [2:0] lk_state,
+    input logic lk_tx_en,
+    input logic phy_link_up,
+    input logic fetch_busy,
+    input logic pipe_busy,
+    input logic retrain_q,
+    input logic hold_wait,
+    input logic hold_empty,
+    input logic hold_go,
+    input logic hold_drop,
+    input logic ahead_go,
+    input logic ahead_busy,
+    input logic ctrl_go,
+    input logic replay_go,
+    input logic normal_go
 );
+
+  localparam logic [2:0] ACTIVE = 3'd2;
+  localparam logic [2:0] RETRAIN = 3'd3;
 
   // Commits are at least four cycles apart, which the registered choice relies on
   a_commit_spacing :
@@ -215,6 +237,28 @@ module pal_pack_sched_chk (
   a_take_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       new_go |-> take <= ((carry_valid && carry_slots == 2'd3) ? 3'd3 : 3'd4));
+
+  // A flit is fetched ahead only in a retrain, with the packer and the hold
+  // empty, and never beside another job
+  a_ahead_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_go |-> lk_state == RETRAIN && retrain_q && hold_empty && !fetch_busy && !pipe_busy);
+  // A retrain starts with the packer idle, so no flit fetched ahead in an
+  // earlier retrain can still be on its way to the hold
+  a_ahead_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_drop |-> !ahead_busy);
+  a_ahead_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ahead_go |-> !(ctrl_go || replay_go || new_go || normal_go));
+
+  // The held flit starts only where a data flit may, and nothing else
+  // starts before it
+  a_hold_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_go |-> hold_wait && lk_tx_en && lk_state == ACTIVE && phy_link_up && !ctrl_go);
+  a_hold_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_wait && !hold_go |-> !(replay_go || new_go || normal_go));
 
   // The carry class goes first and no flit is empty
   a_carry_first :
@@ -235,7 +279,22 @@ bind pal_pack_sched pal_pack_sched_chk u_pal_pack_sched_chk (
     .take(take),
     .carry_valid(carry_valid),
     .carry_class(carry_class),
-    .carry_slots(carry_slots)
+    .carry_slots(carry_slots),
+    .lk_state(lk_state),
+    .lk_tx_en(lk_tx_en),
+    .phy_link_up(phy_link_up),
+    .fetch_busy(fetch_busy),
+    .pipe_busy(pipe_busy),
+    .retrain_q(retrain_q),
+    .hold_wait(hold_wait),
+    .hold_empty(hold_empty),
+    .hold_go(hold_go),
+    .hold_drop(hold_drop),
+    .ahead_go(ahead_go),
+    .ahead_busy(ahead_busy),
+    .ctrl_go(ctrl_go),
+    .replay_go(replay_go),
+    .normal_go(normal_go)
 );
 
 // Cell read assertions
@@ -259,4 +318,70 @@ bind pal_pack_fetch pal_pack_fetch_chk u_pal_pack_fetch_chk (
     .issue(issue),
     .step (step),
     .count(count)
+);
+
+// Hold of a replayed flit fetched ahead
+module pal_pack_beat_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic lk_flush,
+    input logic tag_valid,
+    input logic tag_beat,
+    input logic tag_ahead,
+    input logic [1:0] tag_index,
+    input logic [1:0] tag_kind,
+    input logic ahead_direct,
+    input logic hold_go,
+    input logic hold_store,
+    input logic hold_sending,
+    input logic [2:0] hold_count,
+    input logic pk_fields_take
+);
+
+  localparam logic [1:0] KIND_REPLAY = 2'd1;
+
+  // Only replayed flits are held, four beats at most
+  a_hold_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_store |-> tag_kind == KIND_REPLAY);
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_store |-> !hold_sending && hold_count < 3'd4);
+
+  // A flit fetched ahead is either held whole or sent whole as it arrives
+  a_hold_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_store |-> (tag_index == 2'd0) == (hold_count == 3'd0));
+  a_direct_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_valid && tag_beat && tag_ahead && tag_index != 2'd0 |-> ahead_direct == !hold_store);
+
+  // Held beats go on four consecutive cycles while no tag reaches the stage
+  a_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_go || hold_sending |-> !(tag_valid && tag_beat));
+  a_hold_run :
+  assert property (@(posedge clk) disable iff (!rst_n || lk_flush)
+      hold_go |=> hold_sending [* 3] ##1 !hold_sending && hold_count == 3'd0);
+
+  // Fields are bound as the held flit starts, not when it was fetched
+  a_hold_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_go |=> pk_fields_take);
+
+endmodule
+
+bind pal_pack_beat pal_pack_beat_chk u_pal_pack_beat_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lk_flush(lk_flush),
+    .tag_valid(tag_valid),
+    .tag_beat(tag_beat),
+    .tag_ahead(tag_ahead),
+    .tag_index(tag_index),
+    .tag_kind(tag_kind),
+    .ahead_direct(ahead_direct),
+    .hold_go(hold_go),
+    .hold_store(hold_store),
+    .hold_sending(hold_sending),
+    .hold_count(hold_count),
+    .pk_fields_take(pk_fields_take)
 );

@@ -148,6 +148,14 @@ module pal_pack (
   wire job_carry_out;
   wire [PAL_TAG_W-1:0] job_echo;
   wire job_active;
+  wire job_ahead;
+
+  // Replayed flit held in the beat stage
+  wire hold_go;
+  wire hold_drop;
+  wire hold_wait;
+  wire hold_empty;
+  wire ahead_busy;
 
   // Hold a flush until the flit on the wire has left, so no flit is cut short
   wire wire_busy;
@@ -182,6 +190,7 @@ module pal_pack (
   wire [PAL_EOP_W-1:0] tag_eop;
   wire [PAL_TAG_W-1:0] tag_echo;
   wire tag_active;
+  wire tag_ahead;
 
   pal_pack_sched u_sched (
       .clk(clk),
@@ -213,6 +222,9 @@ module pal_pack (
       .phy_link_up(phy_link_up),
       .fetch_busy(fetch_busy),
       .pipe_busy(tags_busy),
+      .ahead_busy(ahead_busy),
+      .hold_wait(hold_wait),
+      .hold_empty(hold_empty),
       .pk_deq_valid(pk_deq_valid),
       .pk_deq_class(pk_deq_class),
       .pk_deq_count(pk_deq_count),
@@ -243,7 +255,10 @@ module pal_pack (
       .job_carry_in(job_carry_in),
       .job_carry_out(job_carry_out),
       .job_echo(job_echo),
-      .job_active(job_active)
+      .job_active(job_active),
+      .job_ahead(job_ahead),
+      .hold_go(hold_go),
+      .hold_drop(hold_drop)
   );
 
   pal_pack_fetch u_fetch (
@@ -263,10 +278,12 @@ module pal_pack (
       .job_carry_out(job_carry_out),
       .job_echo(job_echo),
       .job_active(job_active),
+      .job_ahead(job_ahead),
       .pk_rd_valid(pk_rd_valid),
       .pk_rd_cell(pk_rd_cell),
       .fetch_busy(fetch_busy),
       .tags_busy(tags_busy),
+      .ahead_busy(ahead_busy),
       .tag_valid(tag_valid),
       .tag_read(tag_read),
       .tag_beat(tag_beat),
@@ -281,7 +298,8 @@ module pal_pack (
       .tag_slots(tag_slots),
       .tag_eop(tag_eop),
       .tag_echo(tag_echo),
-      .tag_active(tag_active)
+      .tag_active(tag_active),
+      .tag_ahead(tag_ahead)
   );
 
   pal_pack_beat u_beat (
@@ -311,6 +329,11 @@ module pal_pack (
       .tag_eop(tag_eop),
       .tag_echo(tag_echo),
       .tag_active(tag_active),
+      .tag_ahead(tag_ahead),
+      .hold_go(hold_go),
+      .hold_drop(hold_drop),
+      .hold_wait(hold_wait),
+      .hold_empty(hold_empty),
       .beat_busy(beat_busy),
       .wire_busy(wire_busy),
       .phy_tx_valid(phy_tx_valid),
@@ -321,10 +344,11 @@ module pal_pack (
       .pk_nak_sent(pk_nak_sent)
   );
 
-  // Report idle one cycle after the pipeline empties
+  // Report idle one cycle after the pipeline empties. A flit waiting in the
+  // hold counts as idle, so a retrain can start while it waits for link-up.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pk_tx_idle <= 1'b1;
-    else pk_tx_idle <= !(job_go || fetch_busy || tags_busy || beat_busy);
+    else pk_tx_idle <= !(job_go || hold_go || fetch_busy || tags_busy || beat_busy);
   end
 
 endmodule

@@ -27,6 +27,11 @@ module pal_pack_beat (
     tag_eop,
     tag_echo,
     tag_active,
+    tag_ahead,
+    hold_go,
+    hold_drop,
+    hold_wait,
+    hold_empty,
     beat_busy,
     wire_busy,
     phy_tx_valid,
@@ -53,6 +58,11 @@ module pal_pack_beat (
   localparam [INDEX_W-1:0] BEAT_CRC0 = 2'd1;
   localparam [INDEX_W-1:0] BEAT_CRC1 = 2'd2;
   localparam [INDEX_W-1:0] BEAT_LAST = 2'd3;
+
+  localparam HOLD_CNT_W = 3;
+  localparam [HOLD_CNT_W-1:0] HOLD_ONE = 3'd1;
+  localparam [HOLD_CNT_W-1:0] HOLD_FULL = 3'd4;
+  localparam HOLD_BITS = PAL_FLIT_BEATS * PAL_DATA_W;
 
   localparam WORD_BYTES = 4;
   localparam WORD_BITS = 8 * WORD_BYTES;
@@ -98,6 +108,11 @@ module pal_pack_beat (
   input wire [PAL_EOP_W-1:0] tag_eop;
   input wire [PAL_TAG_W-1:0] tag_echo;
   input wire tag_active;
+  input wire tag_ahead;
+  input wire hold_go;
+  input wire hold_drop;
+  output wire hold_wait;
+  output wire hold_empty;
   output wire beat_busy;
   output wire wire_busy;
   output reg phy_tx_valid;
@@ -140,14 +155,75 @@ module pal_pack_beat (
     if (tag_valid && tag_capture) carry_data <= this_cell[PAL_CELL_BITS-1:PAL_SLOT_BITS];
   end
 
-  // Decide at beat 0 whether the flit goes on the wire
+  // Replayed flit fetched ahead during a retrain, kept as four aligned beats
+  // with beat 0 at the bottom
+  reg [HOLD_CNT_W-1:0] hold_count;
+  reg hold_sending;
+  reg [HOLD_BITS-1:0] hold_beats;
+  reg [PAL_SEQ_W-1:0] hold_seq;
+  reg [PAL_CLASS_W-1:0] hold_type;
+  reg [PAL_SLOT_W-1:0] hold_slots;
+  reg [PAL_EOP_W-1:0] hold_eop;
+
+  wire hold_store;
+  wire hold_out = hold_go || hold_sending;
+  wire [INDEX_W-1:0] hold_index = {INDEX_W{1'b0}} - hold_count[INDEX_W-1:0];
+
+  assign hold_wait  = hold_count == HOLD_FULL && !hold_sending;
+  assign hold_empty = hold_count == {HOLD_CNT_W{1'b0}} && !hold_sending;
+
+  // Hold control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count <= {HOLD_CNT_W{1'b0}};
+      hold_sending <= 1'b0;
+      hold_seq <= {PAL_SEQ_W{1'b0}};
+      hold_type <= {PAL_CLASS_W{1'b0}};
+      hold_slots <= {PAL_SLOT_W{1'b0}};
+      hold_eop <= {PAL_EOP_W{1'b0}};
+    end else if (lk_flush || (hold_drop && hold_wait)) begin
+      hold_count   <= {HOLD_CNT_W{1'b0}};
+      hold_sending <= 1'b0;
+    end else begin
+      if (hold_store) hold_count <= hold_count + HOLD_ONE;
+      else if (hold_out) hold_count <= hold_count - HOLD_ONE;
+      hold_sending <= hold_out && hold_count != HOLD_ONE;
+      if (hold_store && tag_index == BEAT_HEADER) begin
+        hold_seq   <= tag_seq;
+        hold_type  <= tag_type;
+        hold_slots <= tag_slots;
+        hold_eop   <= tag_eop;
+      end
+    end
+  end
+
+  // Shift a beat in at the top as it arrives, and out at the bottom as it goes
+  always @(posedge clk) begin
+    if (hold_store || hold_out) hold_beats <= {aligned, hold_beats[HOLD_BITS-1:PAL_DATA_W]};
+  end
+
+  // Decide at beat 0 whether the flit goes on the wire. The scheduler starts
+  // a held flit only where a data flit may start, so it needs no check here.
   wire kind_data = tag_kind == KIND_NEW || tag_kind == KIND_REPLAY;
   wire start_allowed = phy_link_up && (kind_data ? lk_tx_en :
       (tag_kind == KIND_NORMAL) ? (lk_tx_en && lk_state == PAL_LK_ACTIVE) :
       (lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE));
-  wire first_beat = tag_valid && tag_beat && tag_index == BEAT_HEADER;
+
+  // A flit fetched ahead that reaches this stage with the link already open
+  // goes straight on, because waiting for the whole flit would take longer
+  reg ahead_direct;
+  wire tag_direct = tag_ahead && (ahead_direct || (tag_index == BEAT_HEADER && start_allowed));
+  wire tag_sent = tag_valid && tag_beat && (!tag_ahead || tag_direct);
+  assign hold_store = tag_valid && tag_beat && tag_ahead && !tag_direct;
+  wire first_beat = tag_sent && tag_index == BEAT_HEADER;
   reg live;
-  wire beat_go = tag_valid && tag_beat && (first_beat ? start_allowed : (live && phy_link_up));
+  wire beat_go = hold_go || ((tag_sent || hold_sending) &&
+      (first_beat ? start_allowed : (live && phy_link_up)));
+
+  // Held beats enter the beat stream while no tag arrives
+  wire in_valid = tag_sent || hold_out;
+  wire [INDEX_W-1:0] in_index = hold_out ? hold_index : tag_index;
+  wire [PAL_DATA_W-1:0] in_data = hold_out ? hold_beats[PAL_DATA_W-1:0] : aligned;
 
   // Aligned beat stage
   reg s1_valid;
@@ -164,6 +240,7 @@ module pal_pack_beat (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= 1'b0;
+      ahead_direct <= 1'b0;
       s1_valid <= 1'b0;
       s1_index <= {INDEX_W{1'b0}};
       s1_kind <= {KIND_W{1'b0}};
@@ -176,14 +253,17 @@ module pal_pack_beat (
       pk_fields_take <= 1'b0;
     end else if (lk_flush) begin
       live <= 1'b0;
+      ahead_direct <= 1'b0;
       s1_valid <= 1'b0;
       pk_fields_take <= 1'b0;
     end else begin
+      if (tag_valid && tag_beat && tag_ahead) ahead_direct <= tag_direct && tag_index != BEAT_LAST;
       s1_valid <= beat_go;
       pk_fields_take <= first_beat && start_allowed && tag_kind != KIND_INIT;
-      if (tag_valid && tag_beat) begin
-        s1_index <= tag_index;
-        live <= beat_go && tag_index != BEAT_LAST;
+      if (hold_go) pk_fields_take <= 1'b1;
+      if (in_valid) begin
+        s1_index <= in_index;
+        live <= beat_go && in_index != BEAT_LAST;
       end
       if (first_beat) begin
         s1_kind <= tag_kind;
@@ -193,12 +273,18 @@ module pal_pack_beat (
         s1_eop <= tag_eop;
         s1_echo <= tag_echo;
         s1_active <= tag_active;
+      end else if (hold_go) begin
+        s1_kind  <= KIND_REPLAY;
+        s1_seq   <= hold_seq;
+        s1_type  <= hold_type;
+        s1_slots <= hold_slots;
+        s1_eop   <= hold_eop;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (tag_valid && tag_beat) s1_data <= aligned;
+    if (in_valid) s1_data <= in_data;
   end
 
   // Bind ack, NAK and credit fields as the header leaves

@@ -17,10 +17,12 @@ module pal_pack_fetch (
     job_carry_out,
     job_echo,
     job_active,
+    job_ahead,
     pk_rd_valid,
     pk_rd_cell,
     fetch_busy,
     tags_busy,
+    ahead_busy,
     tag_valid,
     tag_read,
     tag_beat,
@@ -35,7 +37,8 @@ module pal_pack_fetch (
     tag_slots,
     tag_eop,
     tag_echo,
-    tag_active
+    tag_active,
+    tag_ahead
 );
 
   `include "pal_params.vh"
@@ -81,10 +84,12 @@ module pal_pack_fetch (
   input wire job_carry_out;
   input wire [PAL_TAG_W-1:0] job_echo;
   input wire job_active;
+  input wire job_ahead;
   output reg pk_rd_valid;
   output reg [PAL_TX_CELL_W-1:0] pk_rd_cell;
   output wire fetch_busy;
   output wire tags_busy;
+  output wire ahead_busy;
   output wire tag_valid;
   output wire tag_read;
   output wire tag_beat;
@@ -100,6 +105,7 @@ module pal_pack_fetch (
   output wire [PAL_EOP_W-1:0] tag_eop;
   output wire [PAL_TAG_W-1:0] tag_echo;
   output wire tag_active;
+  output wire tag_ahead;
 
   // Job in progress
   reg job_valid;
@@ -116,6 +122,7 @@ module pal_pack_fetch (
   reg job_carry_out_q;
   reg [PAL_TAG_W-1:0] job_echo_q;
   reg job_active_q;
+  reg job_ahead_q;
 
   // Select the job that issues this cycle
   wire issue = job_valid || job_go;
@@ -131,6 +138,7 @@ module pal_pack_fetch (
   wire carry_out = job_valid ? job_carry_out_q : job_carry_out;
   wire [PAL_TAG_W-1:0] echo = job_valid ? job_echo_q : job_echo;
   wire active = job_valid ? job_active_q : job_active;
+  wire ahead = job_valid ? job_ahead_q : job_ahead;
   wire [STEP_W-1:0] step = job_valid ? job_step_q : {{(STEP_W - 1) {1'b0}}, job_carry_in};
 
   // Decode the step. A flit with a start offset forms beat b from cells b and
@@ -181,6 +189,7 @@ module pal_pack_fetch (
       job_carry_out_q <= 1'b0;
       job_echo_q <= {PAL_TAG_W{1'b0}};
       job_active_q <= 1'b0;
+      job_ahead_q <= 1'b0;
     end else if (lk_flush) begin
       job_valid <= 1'b0;
     end else begin
@@ -199,6 +208,7 @@ module pal_pack_fetch (
         job_carry_out_q <= job_carry_out;
         job_echo_q <= job_echo;
         job_active_q <= job_active;
+        job_ahead_q <= job_ahead;
       end
     end
   end
@@ -216,6 +226,7 @@ module pal_pack_fetch (
 
   // Step tags, delayed to meet the read data
   reg [DEPTH:0] valid_pipe;
+  reg [DEPTH:0] ahead_pipe;
   reg [(DEPTH+1)*TAG_W-1:0] tag_pipe;
   wire [TAG_W-1:0] tag_in = {
     read,
@@ -237,19 +248,26 @@ module pal_pack_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_pipe <= {(DEPTH + 1) {1'b0}};
+      ahead_pipe <= {(DEPTH + 1) {1'b0}};
       tag_pipe   <= {(DEPTH + 1) * TAG_W{1'b0}};
     end else if (lk_flush) begin
       valid_pipe <= {(DEPTH + 1) {1'b0}};
+      ahead_pipe <= {(DEPTH + 1) {1'b0}};
     end else begin
       valid_pipe <= {valid_pipe[DEPTH-1:0], issue};
+      ahead_pipe <= {ahead_pipe[DEPTH-1:0], issue && ahead};
       tag_pipe   <= {tag_pipe[DEPTH*TAG_W-1:0], tag_in};
     end
   end
 
   assign tags_busy = |valid_pipe;
   assign tag_valid = valid_pipe[DEPTH];
+  assign tag_ahead = ahead_pipe[DEPTH];
   assign {tag_read, tag_beat, tag_index, tag_start, tag_use_carry, tag_capture, tag_words,
           tag_kind, tag_seq, tag_type, tag_slots, tag_eop, tag_echo, tag_active} =
       tag_pipe[DEPTH*TAG_W+:TAG_W];
+
+  // A flit fetched ahead is somewhere between the fetch and the beat stage
+  assign ahead_busy = (job_valid && job_ahead_q) || |ahead_pipe;
 
 endmodule

@@ -30,6 +30,9 @@ module pal_pack_sched (
     phy_link_up,
     fetch_busy,
     pipe_busy,
+    ahead_busy,
+    hold_wait,
+    hold_empty,
     pk_deq_valid,
     pk_deq_class,
     pk_deq_count,
@@ -60,7 +63,10 @@ module pal_pack_sched (
     job_carry_in,
     job_carry_out,
     job_echo,
-    job_active
+    job_active,
+    job_ahead,
+    hold_go,
+    hold_drop
 );
 
   `include "pal_params.vh"
@@ -118,6 +124,9 @@ module pal_pack_sched (
   input wire phy_link_up;
   input wire fetch_busy;
   input wire pipe_busy;
+  input wire ahead_busy;
+  input wire hold_wait;
+  input wire hold_empty;
   output reg pk_deq_valid;
   output reg [PAL_CLASS_W-1:0] pk_deq_class;
   output reg [COUNT_W-1:0] pk_deq_count;
@@ -149,6 +158,9 @@ module pal_pack_sched (
   output reg job_carry_out;
   output reg [PAL_TAG_W-1:0] job_echo;
   output reg job_active;
+  output wire job_ahead;
+  output wire hold_go;
+  output wire hold_drop;
 
   // Carry cell and per-class scheduling state
   reg carry_valid;
@@ -261,6 +273,17 @@ module pal_pack_sched (
   // pointer behind the next number also holds back new flits
   wire replay_pending = rp_rpl_valid || rp_send_seq != rp_next_seq;
 
+  // Skip the first cycle of a retrain, in which the replay descriptor can
+  // still be the one from before the pointer moved to the oldest flit
+  reg retrain_q;
+  wire retrain_state = lk_state == PAL_LK_RETRAIN;
+  assign hold_drop = retrain_state && !retrain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retrain_q <= 1'b0;
+    else retrain_q <= retrain_state;
+  end
+
   // Boundary priority
   wire can_commit = !fetch_busy && !lk_flush && phy_link_up;
   wire ctrl_state = lk_state == PAL_LK_INIT || lk_state == PAL_LK_ACTIVE;
@@ -268,14 +291,28 @@ module pal_pack_sched (
   wire ctrl_sel = lk_ctrl_req && ctrl_state;
   wire replay_sel = !ctrl_sel && data_state && rp_rpl_valid;
   wire new_sel = !ctrl_sel && data_state && !replay_pending && rp_window_open && new_ready;
+
+  // Fetch the first replayed flit while the link retrains, into the hold
+  // of the beat stage
+  wire ahead_sel = retrain_state && retrain_q && rp_rpl_valid && hold_empty;
+  wire ahead_go = ahead_sel && !fetch_busy && !pipe_busy && !lk_flush;
+
+  // Send the held flit at the first data boundary, and let a flit behind it
+  // commit in the same cycle, because its beats come four cycles later. No
+  // data flit commits while a flit fetched ahead is on its way to the hold.
+  assign hold_go = hold_wait && !ctrl_sel && data_state && phy_link_up && !fetch_busy &&
+      !pipe_busy && !lk_flush;
+  wire hold_clear = (!hold_wait && !ahead_busy) || hold_go;
+
   wire ctrl_go = can_commit && ctrl_sel;
-  wire replay_go = can_commit && replay_sel;
-  wire new_go = can_commit && new_sel;
+  wire replay_go = can_commit && replay_sel && hold_clear;
+  wire new_go = can_commit && new_sel && hold_clear;
 
   // A class that shows only in this cycle still holds back a control flit
   wire normal_go = can_commit && !ctrl_go && !new_go && data_state && !data_ready &&
-      co_ctrl_req && !pipe_busy;
-  assign job_go = ctrl_go || replay_go || new_go || normal_go;
+      co_ctrl_req && !pipe_busy && hold_clear;
+  assign job_go = ctrl_go || replay_go || new_go || normal_go || ahead_go;
+  assign job_ahead = ahead_sel;
 
   // Layout of the new flit
   wire [COUNT_W-1:0] take = fit_s1[new_class*COUNT_W+:COUNT_W];
@@ -341,7 +378,7 @@ module pal_pack_sched (
       job_carry_out = 1'b0;
       job_echo = lk_ctrl_echo;
       job_active = lk_ctrl_active;
-    end else if (replay_sel) begin
+    end else if (replay_sel || ahead_sel) begin
       job_kind = KIND_REPLAY;
       job_seq = rp_rpl_seq;
       job_type = rp_rpl_class;
@@ -474,7 +511,7 @@ module pal_pack_sched (
     end else begin
       pk_commit_valid <= new_go;
       pk_sent_valid <= new_go && take != {COUNT_W{1'b0}};
-      pk_rpl_take <= replay_go;
+      pk_rpl_take <= replay_go || ahead_go;
       pk_ctrl_done <= ctrl_go;
       pk_deq_valid <= (new_go && take != {COUNT_W{1'b0}}) || drain_go;
       pk_free_valid <= (lk_flush && carry_valid) || drain_go;
