@@ -801,6 +801,15 @@ module tb;
     end
   endtask
 
+  // Move the replay pointer back to the oldest flit in the cycle a retrain
+  // starts. The descriptor shown in that cycle is still the old one, and the
+  // next one comes two cycles later.
+  task automatic rewind_replay();
+    replay_ptr = oldest;
+    replaying  = unacked > 0;
+    replay_gap = 2;
+  endtask
+
   task automatic send_init(input logic [2:0] subtype, input int tag, input int echo,
                            input bit active);
     @(posedge clk);
@@ -1092,6 +1101,69 @@ module tb;
     set_link(ACTIVE, 1);
     acks_on = 1;
     drain_all(6000);
+
+    // Phase 8b: link events while the first replayed flit is fetched ahead
+    $display("[%0d] phase 8b: link events during the fetch ahead", now);
+    for (int k = 0; k < 16; k++) begin
+      int t_en;
+      int wait_up;
+      for (int c = 0; c < CLASSES; c++) enq_pct[c] = 40;
+      acks_on = 0;
+      cycles($urandom_range(200, 100));
+      @(posedge clk);
+      #0.2;
+      lk_tx_en <= 1'b0;
+      wait_idle(40);
+      for (int c = 0; c < CLASSES; c++) enq_pct[c] = 0;
+      set_link(RETRAIN, 0);
+      rewind_replay();
+      disturb_until = now + 4;
+      case (k % 4)
+        0, 3: begin
+          // Link-up early in the fetch or long after it
+          wait_up = (k % 4 == 0) ? $urandom_range(14) : 100;
+          cycles(wait_up);
+          first_beat_time = 0;
+          set_link(ACTIVE, 1);
+          co_ctrl_req <= 1'b1;
+          t_en = now;
+          wait (first_beat_time != 0);
+          lat = first_beat_time - t_en - 1;
+          $display("[%0d] link up %0d cycles into the retrain, first replayed beat %0d cycles later",
+                   now, wait_up, lat);
+          check(lat <= 8, $sformatf("first replayed beat %0d cycles after tx enable", lat));
+        end
+        1: begin
+          // Link up for one cycle, then a second retrain
+          cycles(40);
+          set_link(ACTIVE, 1);
+          set_link(RETRAIN, 0);
+          rewind_replay();
+          disturb_until = now + 8;
+          cycles(40);
+          set_link(ACTIVE, 1);
+        end
+        default: begin
+          // Flush while the flit waits for link-up
+          cycles(40);
+          @(posedge clk);
+          #0.2;
+          lk_flush <= 1'b1;
+          disturb_until = now + 6;
+          @(posedge clk);
+          #0.2;
+          lk_flush <= 1'b0;
+          lk_state <= INIT;
+          model_flush();
+          cycles(50);
+          set_link(ACTIVE, 1);
+        end
+      endcase
+      acks_on = 1;
+      drain_all(6000);
+      check(expect_free_count == 0, $sformatf(
+            "%0d cells not freed after the link events", expect_free_count));
+    end
 
     // Phase 9: flush with open packets and a carry
     $display("[%0d] phase 9: flush", now);
