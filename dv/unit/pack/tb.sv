@@ -1129,8 +1129,9 @@ module tb;
           t_en = now;
           wait (first_beat_time != 0);
           lat = first_beat_time - t_en - 1;
-          $display("[%0d] link up %0d cycles into the retrain, first replayed beat %0d cycles later",
-                   now, wait_up, lat);
+          $display(
+              "[%0d] link up %0d cycles into the retrain, first replayed beat %0d cycles later",
+              now, wait_up, lat);
           check(lat <= 8, $sformatf("first replayed beat %0d cycles after tx enable", lat));
         end
         1: begin
