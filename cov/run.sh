@@ -8,112 +8,72 @@ set -u
 build_dir=$1
 dat_dir=$2
 shift 2
-
 timeout_s=${COV_TIMEOUT:-600}
 cores=${COV_CORES:-$(nproc)}
-flags="--binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style"
-export build_dir dat_dir timeout_s flags
-
 mkdir -p "$build_dir" "$dat_dir"
 
-# Name the build folder and file list of one job
-job_dir() {
-  case ${1%%:*} in
-    unit) rest=${1#*:}; echo "$build_dir/unit-${rest%%:*}" ;;
-    top) echo "$build_dir/top" ;;
-    *) echo "" ;;
+# Name the testbench of a job as its build folder and file list
+bench() {
+  rest=${1#*:}
+  case $1 in
+    unit:*) echo "unit-${rest%%:*} dv/unit/${rest%%:*}/files.f" ;;
+    top:*) echo "top dv/top/files.f" ;;
   esac
 }
 
-job_list() {
-  case ${1%%:*} in
-    unit) rest=${1#*:}; echo "dv/unit/${rest%%:*}/files.f" ;;
-    top) echo "dv/top/files.f" ;;
-    *) echo "" ;;
-  esac
-}
-
-# Build one testbench into its folder
+# Build one testbench, with the exclusions read before the sources
 build_one() {
-  dir=$1
-  list=$2
+  dir=$build_dir/$1
   mkdir -p "$dir"
   rm -f "$dir/built"
-  if [ ! -f "$list" ]; then
-    echo "FAIL build $dir (no $list)"
-    return 0
-  fi
-  echo "coverage: building $dir from $list"
-  if verilator $flags -j 2 -f "$list" dv/c/pal_dpi.c \
-       --top-module tb --Mdir "$dir/obj" -o Vtb \
-       -LDFLAGS -lz > "$dir/build.log" 2>&1; then
+  echo "coverage: building $dir from $2"
+  if [ -f "$2" ] && verilator --binary --timing --assert --coverage-line --coverage-user \
+       -Wno-fatal -Wno-lint -Wno-style -j 2 cov/exclusions.vlt -f "$2" dv/c/pal_dpi.c \
+       --top-module tb --Mdir "$dir/obj" -o Vtb -LDFLAGS -lz > "$dir/build.log" 2>&1; then
     touch "$dir/built"
   else
     echo "FAIL build $dir (see $dir/build.log)"
-    grep -m 5 '%Error' "$dir/build.log"
   fi
 }
 
 # Run one job and leave a one-line verdict beside its data file
 run_one() {
-  job=$1
-  kind=${job%%:*}
-  rest=${job#*:}
+  kind=${1%%:*}
+  rest=${1#*:}
   name=${rest%%:*}
   seed=${rest#*:}
-  dir=$2
-  dat=$dat_dir/$kind-$name-$seed.dat
-  log=$dat_dir/$kind-$name-$seed.log
-  verdict=$dat_dir/$kind-$name-$seed.verdict
+  base=$dat_dir/$kind-$name-$seed
+  rm -f "$base.dat" "$base.verdict"
   args=""
   [ "$kind" = top ] && args="+test=$name"
-  rm -f "$dat" "$log"
-  if [ ! -f "$dir/built" ]; then
-    echo "FAIL $kind $name seed $seed (no build)" | tee "$verdict"
-    return 0
-  fi
-  if timeout "$timeout_s" "$dir/obj/Vtb" +verilator+seed+"$seed" \
-       +verilator+coverage+file+"$dat" $args > "$log" 2>&1; then
-    if grep -q -E '^%(Error|Fatal)' "$log"; then
-      echo "FAIL $kind $name seed $seed (errors in $log)" | tee "$verdict"
-    elif [ -f "$dat" ]; then
-      echo "PASS $kind $name seed $seed" | tee "$verdict"
+  if [ ! -f "$build_dir/$2/built" ]; then
+    verdict="FAIL $kind $name seed $seed (no build)"
+  elif timeout "$timeout_s" "$build_dir/$2/obj/Vtb" +verilator+seed+"$seed" \
+       +verilator+coverage+file+"$base.dat" $args > "$base.log" 2>&1; then
+    if grep -q -E '^%(Error|Fatal)' "$base.log"; then
+      verdict="FAIL $kind $name seed $seed (errors in $base.log)"
+    elif [ -f "$base.dat" ]; then
+      verdict="PASS $kind $name seed $seed"
     else
-      echo "FAIL $kind $name seed $seed (no $dat)" | tee "$verdict"
+      verdict="FAIL $kind $name seed $seed (no $base.dat)"
     fi
   else
     status=$?
-    if [ $status -eq 124 ]; then
-      echo "FAIL $kind $name seed $seed (timed out after ${timeout_s}s, see $log)" | tee "$verdict"
-    else
-      echo "FAIL $kind $name seed $seed (exit $status, see $log)" | tee "$verdict"
-    fi
+    verdict="FAIL $kind $name seed $seed (exit $status, see $base.log)"
+    [ $status -eq 124 ] && verdict="FAIL $kind $name seed $seed (timed out after ${timeout_s}s)"
   fi
+  echo "$verdict" | tee "$base.verdict"
 }
 
-# Check the job names first
+# Check the job names
 for job in "$@"; do
-  if [ -z "$(job_dir "$job")" ]; then
-    echo "coverage: bad job '$job'"
-    exit 1
-  fi
+  [ -n "$(bench "$job")" ] || { echo "coverage: bad job '$job'"; exit 1; }
 done
 
-# Build every testbench once, several at a time, the top-level one first
-# because it takes longest
-builds=""
-for job in top:first:0 "$@"; do
-  case $job in
-    top:first:0) case " $* " in *" top:"*) ;; *) continue ;; esac ;;
-  esac
-  pair="$(job_dir "$job")|$(job_list "$job")"
-  case " $builds " in
-    *" $pair "*) ;;
-    *) builds="$builds $pair" ;;
-  esac
-done
+# Build each testbench once, the top-level one first because it takes longest
+benches=$(for job in "$@"; do bench "$job" | tr ' ' '|'; done | sort -u)
 running=0
-for pair in $builds; do
+for pair in $(echo "$benches" | grep '^top'; echo "$benches" | grep -v '^top'); do
   build_one "${pair%%|*}" "${pair#*|}" &
   running=$((running + 1))
   if [ $running -ge $(( (cores + 1) / 2 )) ]; then
@@ -124,10 +84,9 @@ done
 wait
 
 # Run every job, several at a time
-rm -f "$dat_dir"/*.verdict
 running=0
 for job in "$@"; do
-  run_one "$job" "$(job_dir "$job")" &
+  run_one "$job" "$(bench "$job" | cut -d' ' -f1)" &
   running=$((running + 1))
   if [ $running -ge "$cores" ]; then
     wait
@@ -137,18 +96,10 @@ done
 wait
 
 # Count the verdicts; a job without one failed
-pass=0
 fail=0
 for job in "$@"; do
   rest=${job#*:}
-  name=${rest%%:*}
-  verdict=$dat_dir/${job%%:*}-$name-${rest#*:}.verdict
-  if [ -f "$verdict" ] && grep -q '^PASS' "$verdict"; then
-    pass=$((pass + 1))
-  else
-    fail=$((fail + 1))
-  fi
+  grep -q '^PASS' "$dat_dir/${job%%:*}-${rest%%:*}-${rest#*:}.verdict" 2>/dev/null || fail=$((fail + 1))
 done
-
-echo "coverage runs: $pass passed, $fail failed"
+echo "coverage runs: $(($# - fail)) passed, $fail failed"
 [ $fail -eq 0 ]

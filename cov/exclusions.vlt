@@ -1,0 +1,18 @@
+`verilator_config
+
+// Constant function, evaluated for a localparam while the design is
+// elaborated and never at run time.
+coverage_off -file "rtl/common/pal_crc32_shift.v" -lines 16-28
+
+// Constant function, evaluated for a localparam while the design is
+// elaborated and never at run time.
+coverage_off -file "rtl/common/pal_crc32_slice.v" -lines 18-30
+
+// Constant function, evaluated for a localparam while the design is
+// elaborated and never at run time.
+coverage_off -file "rtl/common/pal_ffs.v" -lines 13-24
+
+// The default arm of the link state case. The state register only takes
+// the five named codes, so the arm for the three unused codes cannot be
+// reached.
+coverage_off -file "rtl/lnk/pal_lnk.v" -lines 310
