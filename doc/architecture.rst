@@ -148,11 +148,26 @@ replay pointer is presented the next cycle, and the packer then takes the
 usual commit, read and output stages (5 cycles), so the replayed flit
 starts 7 cycles after the check, or at the next flit boundary if a flit
 is on the wire. A flit that touches five cells needs a fifth read and can
-start one cycle later. On a retrain the replay controller presents the
-oldest unacked descriptor while the link is down, and the packer commits
-it as soon as ``lk_tx_en`` rises with ``phy_link_up``, so the first
-replayed beat leaves 7 or 8 cycles after link-up (limit 8). Its cells are
-not fetched ahead of link-up.
+start one cycle later.
+
+On a retrain the replay controller moves its pointer to the oldest unacked
+flit on entry to RETRAIN and presents that descriptor two cycles later.
+The packer takes it while the link is down, reads its cells and keeps the
+flit as four aligned beats in a hold in the beat stage (2,048 flip-flops).
+It skips the first cycle of RETRAIN, because the descriptor shown in that
+cycle can still be the one from before the pointer moved. The ack, NAK and
+credit fields are not held. They are bound, and both CRCs computed, as the
+held flit leaves, as for any other flit. The held flit goes at the first
+boundary at which a data flit may start, unless link control asks for an
+INIT or INIT_ACK, and its first beat is sampled 3 cycles after link-up
+(``make top-retrain``, limit 8). If the link comes up while the cells are
+still being read, beat 0 goes straight on when the link is open as it
+reaches the beat stage, and otherwise the flit waits until the hold is
+full. While a flit is held or on its way to the hold, the packer commits
+no other data or normal control flit, because a normal control flit would
+already carry the sequence number after the held one. A flush empties the
+hold, and so does the entry to another retrain, after which the oldest
+flit is fetched again.
 
 The ack walk frees one descriptor per cycle and up to four cells per
 cycle. A flit takes four cycles on the wire, so the walk keeps up with
@@ -228,7 +243,8 @@ Link control (``pal_lnk``) to the other units
    * - ``lk_retrain_start``
      - Pulse on entry to RETRAIN. The replay controller moves its replay
        pointer to the oldest unacked flit and presents that descriptor, so
-       the packer can fetch its cells while the link is down.
+       the packer can fetch its cells while the link is down. The packer
+       does not use this pulse. It sees the entry in ``lk_state``.
    * - ``lk_relink``
      - Pulse when ``phy_link_up`` rises and the link returns to ACTIVE after
        a retrain. The receive checker clears its NAK-sent state.
@@ -297,7 +313,8 @@ Packer and replay controller (``pal_rpl``)
    * - ``rp_rpl_valid`` and ``rp_rpl_*``
      - The next flit to replay, with its original number and layout. While
        it is high the packer sends no new data flit. ``pk_rpl_take`` pulses
-       when the packer has taken it; the next descriptor may follow a few
+       when the packer has taken it, at a data boundary in ACTIVE or, for
+       the oldest flit, in RETRAIN; the next descriptor may follow a few
        cycles later.
    * - ``rp_oldest``
      - Oldest unacked sequence number (``rp_next_seq`` when none is
@@ -343,7 +360,8 @@ Packer, coalescer (``pal_coal``) and link control
        for. It is raised in the same cycle as ``pk_commit_valid``.
    * - ``pk_ctrl_done``, ``pk_tx_idle``
      - The requested INIT or INIT_ACK flit was committed (pulse); no flit is
-       on the wire or in the packer pipeline.
+       on the wire or in the packer pipeline. A replayed flit that waits in
+       the hold for link-up counts as idle, so a new retrain can start.
    * - ``pk_flit_sent``, ``pk_nak_sent``, ``pk_lost``
      - Counter events: a flit left, a flit carrying the NAK flag left, a
        cell was discarded by a flush.

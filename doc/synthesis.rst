@@ -237,8 +237,10 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree (138,109 cells,
-23,847 registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree before the
+packer gained the hold for a replayed flit fetched during a retrain
+(138,109 cells, 23,847 registers, 33 macros), seed 1. They were not run
+again after that change:
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +286,9 @@ Results
 -------
 
 The synthesis figures below, for the full design and for each unit, were
-measured on the RTL in this tree. The layout figures are marked with the
+measured on the RTL in this tree, except that the full design and every
+unit but the packer were measured before the packer gained the hold for a
+replayed flit fetched during a retrain. The layout figures are marked with the
 revision they were measured on. Slack is in ps and area in um2. Synthesis
 slack is the gated figure, with the layout estimate. Layout slack is the
 worst over the WC and BC corners after routing.
@@ -318,7 +322,10 @@ through the minimum-gap and free-pool sums of the admission accounting
 (``u_adm.u_acct``). It meets the clock by the estimate with little to
 spare.
 
-Synthesis of each unit alone (``make synth-units``):
+Synthesis of each unit alone (``make synth-units``). The pack row was
+measured again with ``make synth-pack`` after the packer gained the hold
+for a replayed flit fetched during a retrain, and the other rows are from
+before that change, which touched no other unit.
 
 .. list-table::
    :header-rows: 1
@@ -338,10 +345,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 20
      - PASS
    * - pack
-     - 447
-     - 516.2
-     - 17,889
-     - 2,672.2
+     - 268
+     - 290.8
+     - 24,013
+     - 3,636.0
      - 0
      - PASS
    * - rpl
@@ -385,7 +392,9 @@ the RTL in this tree. Cells are the standard cells after layout, buffers and
 tap cells included. Every routed netlist was proved equal to its RTL. The
 admission unit is laid out at 30% core utilization and the others at 40%,
 because at 40% global routing of the admission unit failed on congestion
-beside its register files (``syn/config.mk``).
+beside its register files (``syn/config.mk``). The pack row comes from
+``make pnr-pack`` on the packer with the hold, and the other units were not
+laid out again after that change.
 
 .. list-table::
    :header-rows: 1
@@ -411,12 +420,12 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
    * - pack
-     - 27,488
+     - 36,265
      - 0
-     - 7,350
-     - 719.6
-     - 23.6
-     - 30,361 of 30,361
+     - 9,869
+     - 613.9
+     - 20.4
+     - 38,961 of 38,961
      - 0
      - Equal
      - PASS

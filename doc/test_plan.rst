@@ -435,11 +435,11 @@ from one run of ``make top-goodput top-latency top-errors top-retrain``.
      - ``top-latency``
    * - Goodput at 1 flit error in 100, of the error-free figure
      - 75%
-     - 76.3%
+     - 80.8%
      - ``top-errors``
    * - First replayed flit after link-up (A, B)
      - 8 cycles
-     - 7, 8 cycles
+     - 3, 3 cycles
      - ``top-retrain``
 
 ``make test`` runs the unit tests and all 30 top-level tests in about a
