@@ -4,11 +4,12 @@ Coverage
 Line and branch coverage of the RTL is measured with Verilator 5.052,
 because the simulator counts neither. Every unit testbench and top-level
 test is built a second time under Verilator with line and user coverage
-turned on, run with the same seeds, and the data of all runs is merged
-with ``verilator_coverage``. A script (``cov/cov_report.py``) then reads
-the merged data, keeps the files under ``rtl/``, applies the exclusion
-list and prints the figures. The testbenches, checkers and macro models
-are compiled and run but never counted.
+turned on, and run with the same seeds. ``verilator_coverage`` merges the
+data of all runs and writes the line points and the branch points of the
+merged data as lcov data, lcov keeps the files under ``rtl/`` and prints
+its summary of each, and the gate compares the two figures with 90%. The
+testbenches, checkers and macro models are compiled and run but never
+counted.
 
 Running coverage
 ----------------
@@ -20,16 +21,18 @@ Run the whole set from the repository root::
 This builds every testbench in ``UNITS`` (``dv/unit/NAME/files.f``) and
 the top-level testbench (``dv/top/files.f``) once, runs each unit for
 every seed that ``make test`` uses and each test in ``TOP_TESTS`` with
-``+test=NAME``, and fails if the total line or branch coverage is below
-90%. You can measure a single testbench with ``make coverage-NAME``, where
-NAME is a unit (``coverage-fifo``) or a top-level test
-(``coverage-smoke``). That target prints the same report but applies no
-percentage gate, only reports the test plan's cover points, and does not
-check the files and exclusions that the one testbench leaves unused.
+``+test=NAME``, and fails if the line or the branch coverage of the RTL is
+below 90% or a cover point of the test plan was never hit. It takes about
+five minutes on 8 cores. You can measure a single testbench with ``make
+coverage-NAME``, where NAME is a unit (``coverage-fifo``) or a top-level
+test (``coverage-smoke``). That target prints the same figures but applies
+no percentage gate and does not look at the cover points.
 
 The Verilator options are ``--binary --timing --assert --coverage-line
---coverage-user`` with zlib linked for the DPI model. Toggle coverage is
-off. Each run is limited to 600 seconds (``COV_TIMEOUT``). The results are
+--coverage-user`` with zlib linked for the DPI model, and
+``cov/exclusions.vlt`` is read before the sources. Toggle coverage is off.
+Each run is limited to 600 seconds (``COV_TIMEOUT``). lcov comes from
+Debian's package ``lcov``, which ``.ci/run`` installs. The results are
 placed in ``build/cov/all`` (or ``build/cov/NAME``):
 
 .. list-table::
@@ -38,152 +41,155 @@ placed in ``build/cov/all`` (or ``build/cov/NAME``):
 
    * - File
      - Contents
-   * - ``summary.txt``
-     - Per-file and total line and branch figures
-   * - ``missed.txt``
-     - Lines and branch arms never run, grouped by file
+   * - ``line.txt``, ``branch.txt``
+     - lcov's summaries of the line points and of the branch points
+   * - ``line.info``, ``branch.info``
+     - The lcov data of ``rtl/`` behind them, which ``lcov --list`` breaks
+       down by file
    * - ``annotated/``
-     - RTL sources annotated by ``verilator_coverage``, where lines marked
+     - Sources annotated by ``verilator_coverage``, where lines marked
        ``%00`` were never run
-   * - ``merged.dat``, ``rtl.dat``
-     - Merged data of every run, and its RTL points alone
+   * - ``merged.dat``, ``cover.dat``
+     - Merged data of every run, and its covergroup bins alone
    * - ``dat/KIND-NAME-SEED.log``
      - Output of each run
 
-The builds are kept in ``build/cov/build`` and are rebuilt only where a
-source changed.
+The builds are kept in ``build/cov/build``.
 
 What is measured
 ----------------
 
-A point is counted once per source location, whatever the number of
-instances or parameter sets that carry it, and is hit when any instance in
-any run reached it.
-
 Line coverage
-  Verilator files each block of statements as a line point and lists the
-  source lines it holds. A line counts as hit when a point that holds it
-  was reached. Continuous assignments carry no line points, so a module
-  built only from ``assign`` statements is measured through its ``?:``
-  arms alone.
+  The lines figure that lcov prints for the line points of ``rtl/``
+  (``verilator_coverage --filter-type line``). Verilator files each block
+  of statements as a line point, with the source lines it holds, and an
+  arm of an ``if`` or ``case`` that holds a block counts here.
+  Continuous assignments carry no line points.
 
 Branch coverage
-  Every arm of an ``if``, ``case`` and ``?:`` counts as one branch.
-  Verilator 5.052 files an arm that holds a block of statements as a line
-  point (``o`` is ``if``, ``else``, ``elsif`` or ``case``) and an arm on a
-  single line, an empty ``else`` and each side of ``?:`` as a branch point
-  (``cond_then`` and ``cond_else`` for ``?:``). The script counts both
-  kinds. Expression and toggle coverage are not collected.
+  The branches figure that lcov prints for the branch points of ``rtl/``
+  (``--filter-type branch``): each side of every ``?:``, and each arm of an
+  ``if`` or ``case`` that is a single statement or empty. Expression and
+  toggle coverage are not collected.
+
+A point is counted once for each parameter set of its module, as
+Verilator writes it, and is hit when any instance in any run reached it.
+A file that holds only instances and wiring (``pal_bridge.v``,
+``pal_rxchk.v``) has no points and does not appear in the figures.
 
 Cover points
-  Covergroup bins and ``cover property`` statements in the testbenches
-  and bound checkers are listed by name with their hit counts. The cover
-  points named in the "Cover points" table of the test plan are matched
-  by bin name. The full run fails when one of them is never hit, except
-  those whose row the plan marks "Reported only". ``get_coverage()``
-  returns 0 in Verilator, so the script reads the bins from the data.
+  The cover points are the names in the "Cover points" table of the test
+  plan, except the rows that the plan marks "Reported only". Each is
+  found in the merged data as a covergroup bin of that name, wherever its
+  covergroup sits in the testbench, and must have been hit at least once.
+  Each test of the top-level testbench still prints the points it reached
+  and fails when it misses one of its own.
 
 The full run fails on any of the following:
 
 * a testbench that does not build, a run that fails or times out, or a
   run that leaves no data file,
-* a line of the data or of the exclusion list that the script cannot read,
-  or a file that it cannot find,
-* an RTL file of ``rtl/pal_bridge.f`` that no testbench compiled, or a
-  compiled RTL file with no points and no exclusion,
-* an exclusion that matches nothing,
-* an RTL source edited after the coverage run started,
-* total line or branch coverage under 90%, or a required cover point never
-  hit.
+* no data to merge, or a step of ``verilator_coverage`` or lcov that fails,
+* a summary without a lines or branches figure in lcov's form,
+* line or branch coverage under 90%,
+* a cover point of the plan that was never hit.
 
 Exclusions
 ----------
 
-``cov/exclusions.tsv`` holds one exclusion a line, as three tab-separated
-fields: the file, the target and the reason. A target is a line number or
-range, ``re:PATTERN`` (matched against the line that Verilator gives for
-the point), ``function:NAME``, or ``*`` for a file with no points at all.
-Keep the list short and give every entry a reason that a reviewer can
-check against the source.
+``cov/exclusions.vlt`` turns coverage off for the lines below with
+``coverage_off -file FILE -lines N-M``, each with its reason in a comment
+above it. The lines are named by number, so when you edit a file above an
+exclusion you must move the exclusion with it. Nothing checks this, and a
+stale exclusion hides other lines. Keep the list short and give every
+entry a reason that a reviewer can check against the source.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 45
+   :widths: 30 15 55
 
    * - File
-     - Target
+     - Lines
      - Reason
    * - ``rtl/common/pal_crc32_shift.v``
-     - ``shift_mask``
-     - Constant function, evaluated for a localparam at elaboration and
-       never at run time
+     - 16 to 28
+     - The constant function ``shift_mask``, evaluated for a localparam
+       at elaboration and never at run time
    * - ``rtl/common/pal_crc32_slice.v``
-     - ``crc_mask``
-     - Constant function, as above
+     - 18 to 30
+     - The constant function ``crc_mask``, as above
    * - ``rtl/common/pal_ffs.v``
-     - ``levels_for``
-     - Constant function, as above
-   * - ``rtl/rxchk/pal_rxchk.v``
-     - whole file
-     - Instances and wiring only, with no points
-   * - ``rtl/top/pal_bridge.v``
-     - whole file
-     - Instances and wiring only, with no points
+     - 13 to 24
+     - The constant function ``levels_for``, as above
    * - ``rtl/lnk/pal_lnk.v``
-     - ``default:`` arm of the state case
-     - The state register only takes the five named codes, so the arm for
-       the three unused codes cannot be reached
+     - 310
+     - The ``default:`` arm of the link state case. The state register
+       only takes the five named codes, so the arm for the three unused
+       codes cannot be reached
 
 Latest figures
 --------------
 
-The figures below were measured with ``make coverage`` in a clean clone of
-the repository at commit ``d543303``, as CI runs it. That run built the 15
-unit testbenches in ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others
-with seed 1) and ran the 30 top-level tests in ``TOP_TESTS`` (``random``
-with seeds 1 to 4, the others with seed 1). All 50 runs passed.
+The figures below were measured with ``make coverage`` on the tree of
+commit ``e18a6e2``. That run built the 15 unit testbenches in ``UNITS``
+(``lnk`` with seeds 1, 2 and 3, the others with seed 1) and ran the 30
+top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 4, the others
+with seed 1). All 50 runs passed, and the run took 30 minutes on a shared
+machine with 8 cores under a load of 20 to 40.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 30 30
 
    * - File
-     - Lines
-     - Branches
-     - Excluded
+     - Lines of the line points
+     - Branches of the branch points
    * - ``rtl/adm/pal_adm.v``
-     - 60/63 (95.2%)
-     - 29/31 (93.5%)
-     - 0
+     - 37/39
+     - 68/70
    * - ``rtl/adm/pal_adm_acct.v``
-     - 158/158 (100%)
-     - 81/82 (98.8%)
-     - 0
+     - 82/82
+     - 245/250
    * - ``rtl/coal/pal_coal.v``
-     - 95/96 (99.0%)
-     - 40/43 (93.0%)
-     - 0
+     - 35/36
+     - 153/158
+   * - ``rtl/common/pal_ram_1r1w.v``
+     - 13/13
+     - 76/92
+   * - ``rtl/common/pal_ram_sp.v``
+     - 5/5
+     - 18/28
    * - ``rtl/lnk/pal_lnk.v``
-     - 161/165 (97.6%)
-     - 81/83 (97.6%)
-     - 2
-   * - The other 21 files with points
-     - 1162/1162 (100%)
-     - 487/487 (100%)
-     - 28
+     - 48/48
+     - 288/302
+   * - ``rtl/rpl/pal_rpl.v``
+     - 13/13
+     - 237/238
+   * - ``rtl/rxbuf/pal_rxbuf_egress.v``
+     - 83/83
+     - 108/114
+   * - ``rtl/store/pal_cell_queue.v``
+     - 39/39
+     - 122/125
+   * - The other 14 files with points
+     - 528/528
+     - 1,236/1,236
    * - Total
-     - 1636/1644 (99.5%)
-     - 718/726 (98.9%)
-     - 30
+     - 883/886 (99.7%)
+     - 2,551/2,613 (97.6%)
 
-Both totals are above the 90% gate and no file is under 90%. The points
-never reached are listed in ``build/cov/all/missed.txt`` after a run. In
-the run above they were a best-effort beat meeting a store that is not
-ready (``pal_adm.v``), a best-effort packet limit above the pool size
-(``pal_adm_acct.v``), two classes becoming pending in one cycle and the
-saturation of the coalescing and refresh timers (``pal_coal.v``), and a
-software re-init or peer INIT while the PHY link is down (``pal_lnk.v``).
+Both totals are above the 90% gate. The branch figure of the two RAM
+wrappers is low because each parameter set counts on its own, and the row
+and lane selection arms of a parameter set that maps to a single row are
+never taken. The points never reached are marked ``%00`` in
+``build/cov/all/annotated`` after a run. Among them are a best-effort beat
+meeting a store that is not ready and a packet cut at its first beat
+(``pal_adm.v``), a best-effort packet limit of zero or above the pool size
+(``pal_adm_acct.v``), two classes becoming pending in one cycle, the
+saturation of the coalescing and refresh timers and a credit headroom
+below zero (``pal_coal.v``), a software re-init or peer INIT while the PHY
+link is down (``pal_lnk.v``), a window register above 96 (``pal_rpl.v``)
+and a head-cache refill for a class below its low mark
+(``pal_cell_queue.v``).
 
-Every required cover point of the test plan was hit. ``CP_HDR_ALLOC``,
-which the plan reports only, was not, because no test programs a credit
-limit above the peer's receive allocation.
+Every cover point that the test plan requires was hit.
