@@ -22,11 +22,11 @@ This builds every testbench in ``UNITS`` (``dv/unit/NAME/files.f``) and
 the top-level testbench (``dv/top/files.f``) once, runs each unit for
 every seed that ``make test`` uses and each test in ``TOP_TESTS`` with
 ``+test=NAME``, and fails if the line or the branch coverage of the RTL is
-below 90% or a cover point of the test plan was never hit. It takes about
-five minutes on 8 cores. You can measure a single testbench with ``make
-coverage-NAME``, where NAME is a unit (``coverage-fifo``) or a top-level
-test (``coverage-smoke``). That target prints the same figures but applies
-no percentage gate and does not look at the cover points.
+below 90% or a cover point of the test plan was never hit. You can measure
+a single testbench with ``make coverage-NAME``, where NAME is a unit
+(``coverage-fifo``) or a top-level test (``coverage-smoke``). That target
+prints the same figures but applies no percentage gate and does not look
+at the cover points.
 
 The Verilator options are ``--binary --timing --assert --coverage-line
 --coverage-user`` with zlib linked for the DPI model, and
