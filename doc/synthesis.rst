@@ -151,7 +151,7 @@ proves the routed netlist equal to the RTL.
    make pnr                # every unit, then a count of failures
    make pnr-coal           # one unit
 
-The full design has about 137,000 cells, past the 40,000 at which the
+The full design has about 144,000 cells, past the 40,000 at which the
 requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
 ``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
@@ -237,10 +237,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree before the
-packer gained the hold for a replayed flit fetched during a retrain
-(138,109 cells, 23,847 registers, 33 macros), seed 1. They were not run
-again after that change:
+Gate-level results on the netlist of the RTL in this tree (144,270 cells,
+25,927 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -286,9 +284,9 @@ Results
 -------
 
 The synthesis figures below, for the full design and for each unit, were
-measured on the RTL in this tree, except that the full design and every
-unit but the packer were measured before the packer gained the hold for a
-replayed flit fetched during a retrain. The layout figures are marked with the
+measured on the RTL in this tree, except that every unit but the packer
+was measured before the packer gained the hold for a replayed flit
+fetched during a retrain. The layout figures are marked with the
 revision they were measured on. Slack is in ps and area in um2. Synthesis
 slack is the gated figure, with the layout estimate. Layout slack is the
 worst over the WC and BC corners after routing.
@@ -301,26 +299,30 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 27
+     - 94
    * - Worst path slack before buffering
-     - -236.4
+     - -182.7
    * - Total negative slack before buffering
-     - -1,483.1
+     - -2,528.9
    * - Cells
-     - 138,109
+     - 144,270
    * - Registers
-     - 23,847
+     - 25,927
    * - Cell area
-     - 87,971.7
+     - 88,972.5
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-The worst path of the full design runs from a class's usage register
-through the minimum-gap and free-pool sums of the admission accounting
-(``u_adm.u_acct``). It meets the clock by the estimate with little to
-spare.
+The worst path of the full design runs from the registered best-effort
+packet limit through the pool sums of the admission accounting to a
+class's usage register (``u_adm.u_acct``). It meets the clock by the
+estimate with little to spare. Before the packer gained the hold, the same
+run gave a worst slack of 27 ps and a worst path of -236.4 ps, from a
+usage register through the minimum-gap and pool sums. The admission unit
+was not edited, so the difference lies in how synthesis optimised the
+larger design.
 
 Synthesis of each unit alone (``make synth-units``). The pack row was
 measured again with ``make synth-pack`` after the packer gained the hold
