@@ -505,11 +505,11 @@ top-goodput_one_class_be`` on the RTL with the XOFF bound at five beats.
      - ``top-latency``
    * - Goodput at 1 flit error in 100, of the error-free figure
      - 75%
-     - 76.3%
+     - 80.8%
      - ``top-errors``
    * - First replayed flit after link-up (A, B)
      - 8 cycles
-     - 7, 8 cycles
+     - 3, 3 cycles
      - ``top-retrain``
 
 ``make test`` runs the unit tests and all 33 top-level tests. In its last
