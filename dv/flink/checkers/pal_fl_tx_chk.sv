@@ -26,15 +26,15 @@ module pal_fl_tx_chk #(
 
   wire first = (in_beat == 0) && !drop;
   wire beat = s_axis_tvalid && s_axis_tready;
-  wire take = fe_new_take && ft_new_valid && !fk_flush;
+  wire take = fe_new_take && ft_new_valid;
 
   // Ready rules
   a_ready_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) fk_flush |-> !s_axis_tready)
-  else $error("tx: ready during a flush");
+  assert property (@(posedge clk) disable iff (!rst_n) fk_flush && first |-> !s_axis_tready)
+  else $error("tx: first beat ready during a flush");
 
   a_ready_rest :
-  assert property (@(posedge clk) disable iff (!rst_n) !first && !fk_flush |-> s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) !first && $past(rst_n) |-> s_axis_tready)
   else $error("tx: ready dropped inside a frame");
 
   a_ready_first :
@@ -84,7 +84,7 @@ module pal_fl_tx_chk #(
 
   // Beats follow a take on four consecutive cycles
   a_beat_stream :
-  assert property (@(posedge clk) disable iff (!rst_n || fk_flush)
+  assert property (@(posedge clk) disable iff (!rst_n)
       take |=> ft_beat_valid && ft_beat_idx == 0 && ft_beat_seq == $past(
       ft_new_seq
   ) ##1 ft_beat_valid && ft_beat_idx == 1 ##1 ft_beat_valid && ft_beat_idx == 2 ##1 ft_beat_valid &&
@@ -97,10 +97,10 @@ module pal_fl_tx_chk #(
   ))
   else $error("tx: beat 0 without a take");
 
-  // A beat is taken only where ready was high
-  a_beat_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) beat |-> !fk_flush)
-  else $error("tx: beat taken during a flush");
+  // No first beat is taken during a flush
+  a_beat_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) beat && fk_flush |-> !first)
+  else $error("tx: first beat taken during a flush");
 
 endmodule
 

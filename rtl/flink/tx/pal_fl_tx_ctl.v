@@ -123,17 +123,17 @@ module pal_fl_tx_ctl (
   assign win_used = {1'b0, fr_unacked} + {{(SUM_W - CNT_W) {1'b0}}, pend_q};
   assign win_open = win_used < {1'b0, fk_window};
   assign room = pend_q < CNT_SLOTS;
-  assign s_axis_tready = live_q && !fk_flush && (!first_beat || (fk_active && win_open && room));
+  assign s_axis_tready = live_q && (!first_beat || (fk_active && win_open && room && !fk_flush));
 
   // Classify the beat
   assign beat = s_axis_tvalid && s_axis_tready;
-  assign keep = beat && !drop_q;
+  assign keep = beat && !drop_q && !fk_flush;
   assign reserve = keep && (in_beat_q == BEAT_FIRST);
   assign short_frame = keep && s_axis_tlast && (in_beat_q != BEAT_LAST);
   assign long_frame = keep && !s_axis_tlast && (in_beat_q == BEAT_LAST);
   assign discard = short_frame || long_frame;
   assign done = keep && s_axis_tlast && (in_beat_q == BEAT_LAST);
-  assign take = fe_new_take && ft_new_valid && !fk_flush;
+  assign take = fe_new_take && ft_new_valid;
 
   // Framing
   always @(posedge clk or negedge rst_n) begin
@@ -148,7 +148,7 @@ module pal_fl_tx_ctl (
       if (fk_flush) begin
         // Drain the rest of a frame cut by the flush without counting it
         in_beat_q <= BEAT_FIRST;
-        drop_q <= drop_q || (in_beat_q != BEAT_FIRST);
+        drop_q <= (drop_q || (in_beat_q != BEAT_FIRST)) && !(beat && s_axis_tlast);
       end else if (beat && drop_q) begin
         drop_q <= !s_axis_tlast;
       end else if (keep) begin
@@ -191,8 +191,9 @@ module pal_fl_tx_ctl (
       ft_new_seq   <= {SEQ_W{1'b0}};
       ft_buffered  <= {CNT_W{1'b0}};
     end else if (fk_flush) begin
-      wr_slot_q <= {SLOT_W{1'b0}};
-      rd_slot_q <= {SLOT_W{1'b0}};
+      // Keep the slot of a flit still streaming out of the next writes
+      wr_slot_q <= rd_slot_nxt;
+      rd_slot_q <= rd_slot_nxt;
       pend_q <= {CNT_W{1'b0}};
       whole_q <= {CNT_W{1'b0}};
       num_q <= {SEQ_W{1'b0}};
@@ -215,7 +216,8 @@ module pal_fl_tx_ctl (
     end
   end
 
-  // Stream the taken flit, one beat a cycle
+  // Stream the taken flit, one beat a cycle. A flit taken before or with a
+  // flush still leaves whole.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_busy_q <= 1'b0;
@@ -225,10 +227,6 @@ module pal_fl_tx_ctl (
       ft_beat_valid <= 1'b0;
       ft_beat_idx <= BEAT_FIRST;
       ft_beat_seq <= {SEQ_W{1'b0}};
-    end else if (fk_flush) begin
-      rd_busy_q <= 1'b0;
-      rd_beat_q <= BEAT_FIRST;
-      ft_beat_valid <= 1'b0;
     end else begin
       ft_beat_valid <= tc_rd_en;
       if (take) begin
@@ -255,7 +253,7 @@ module pal_fl_tx_ctl (
   assign tc_done = done;
   assign tc_done_slot = wr_slot_q;
   assign tc_head_nxt = rd_slot_nxt;
-  assign tc_rd_en = take || (rd_busy_q && !fk_flush);
+  assign tc_rd_en = take || rd_busy_q;
   assign tc_rd_addr = take ? {rd_slot_q, BEAT_FIRST} : {strm_slot_q, rd_beat_q};
 
 endmodule

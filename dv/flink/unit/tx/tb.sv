@@ -215,8 +215,8 @@ module tb;
                                 input bit last, input bit flush, input bit active, input int window,
                                 input int unacked, input bit take);
     bit exp_ready;
-    exp_ready = m_live && !flush && (m_drop || m_pos != 0
-        || (active && unacked + m_pend < window && m_pend < SLOTS));
+    exp_ready = m_live && (m_drop || m_pos != 0
+        || (!flush && active && unacked + m_pend < window && m_pend < SLOTS));
     if (ready != exp_ready)
       fail($sformatf(
            "ready %0d, model %0d (pos %0d, drop %0d, pend %0d, unacked %0d, window %0d)",
@@ -275,35 +275,38 @@ module tb;
     if (window == 128 && unacked + m_pend == 128) n_full_128++;
 
     m_framing = 0;
+
+    // A flit taken at a boundary leaves whole, even with a flush
+    if (take && whole.size() != 0) begin
+      flit_t f;
+      f = whole.pop_front();
+      for (int b = 0; b < 4; b++) begin
+        beat_t e;
+        e.at = step + 1 + b;
+        e.idx = b;
+        e.seq = f.seq;
+        e.data = f.beat[b];
+        e.frame = f.frame;
+        stream.push_back(e);
+      end
+      m_pend--;
+      n_flits++;
+      if (f.frame <= last_frame_out)
+        fail($sformatf("frame %0d delivered after %0d", f.frame, last_frame_out));
+      last_frame_out = f.frame;
+    end
+
     if (flush) begin
       n_flush++;
       n_lost += m_pend;
       if (m_pos != 0 && !m_drop) n_flush_part++;
       m_drop = m_drop || (m_pos != 0);
+      if (valid && ready && last) m_drop = 0;
       m_pos  = 0;
       m_pend = 0;
       m_num  = 0;
       whole.delete();
-      stream.delete();
     end else begin
-      if (take && whole.size() != 0) begin
-        flit_t f;
-        f = whole.pop_front();
-        for (int b = 0; b < 4; b++) begin
-          beat_t e;
-          e.at = step + 1 + b;
-          e.idx = b;
-          e.seq = f.seq;
-          e.data = f.beat[b];
-          e.frame = f.frame;
-          stream.push_back(e);
-        end
-        m_pend--;
-        n_flits++;
-        if (f.frame <= last_frame_out)
-          fail($sformatf("frame %0d delivered after %0d", f.frame, last_frame_out));
-        last_frame_out = f.frame;
-      end
       if (valid && ready) begin
         if (m_drop) begin
           if (last) m_drop = 0;
