@@ -1,0 +1,7 @@
++incdir+rtl/flink/include
++incdir+rtl/common
+-f rtl/common/common.f
+-f dv/models/models.f
+-f rtl/flink/rpl/rpl.f
+dv/flink/checkers/pal_fl_rpl_chk.sv
+dv/flink/unit/rpl/tb.sv
