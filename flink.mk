@@ -6,7 +6,7 @@ FL_INC := rtl/flink/include
 FL_UNITS := tx rpl
 
 # Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
-FL_TESTS := tx rpl
+FL_TESTS := tx rpl txrpl
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))

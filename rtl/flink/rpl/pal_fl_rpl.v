@@ -138,9 +138,17 @@ module pal_fl_rpl (
   reg [PAL_FL_TIMER_W-1:0] timer_q;
   reg [PAL_FL_THRESH_W-1:0] fails_q;
 
+  // Received header, registered at the input
+  reg rx_valid_s1;
+  reg [SEQ_W-1:0] rx_next_s1;
+  reg [SEQ_W-1:0] rx_off_s1;
+  reg [PAL_FL_NAK_W-1:0] rx_nak_s1;
+  reg [SEQ_W-1:0] rx_first_s1;
+  reg [PAL_FL_NAK_CNT_W-1:0] rx_cnt_s1;
+
   // Received header decode
   wire rx_use;
-  wire [SEQ_W-1:0] ack_next;
+  wire [SEQ_W-1:0] rx_next;
   wire [SEQ_W-1:0] ack_off;
   wire [SEQ_W-1:0] unacked;
   wire ack_ok;
@@ -194,17 +202,42 @@ module pal_fl_rpl (
   reg [SEQ_W-1:0] show_seq;
   wire share_ren;
 
-  // Use the ack and NAK of data and control flits, and only in ACTIVE. INIT
-  // and INIT_ACK carry numbers from before the peer's reset.
-  assign rx_use = fd_rx_valid && fk_active && !fk_flush
-      && ((fd_rx_type == PAL_FL_TYPE_DATA) || (fd_rx_type == PAL_FL_TYPE_CTRL));
-  assign ack_next = fd_rx_ack + SEQ_ONE;
-  assign ack_off = ack_next - oldest_q;
-  assign unacked = next_q - oldest_q;
+  // Take the ack and NAK of data and control flits, and only in ACTIVE.
+  // INIT and INIT_ACK carry numbers from before the peer's reset. They are
+  // used one cycle later, to keep the decoder's output off the replay
+  // choice; an ack that has gone stale by then is no progress, and a stale
+  // range is trimmed. The ack is kept as the new oldest number and as its
+  // distance from the oldest number of the next cycle.
+  assign rx_next = fd_rx_ack + SEQ_ONE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid_s1 <= 1'b0;
+      rx_next_s1  <= {SEQ_W{1'b0}};
+      rx_off_s1   <= {SEQ_W{1'b0}};
+      rx_nak_s1   <= PAL_FL_NAK_NONE;
+      rx_first_s1 <= {SEQ_W{1'b0}};
+      rx_cnt_s1   <= {PAL_FL_NAK_CNT_W{1'b0}};
+    end else begin
+      rx_valid_s1 <= fd_rx_valid && fk_active && !fk_flush
+          && ((fd_rx_type == PAL_FL_TYPE_DATA) || (fd_rx_type == PAL_FL_TYPE_CTRL));
+      if (fd_rx_valid) begin
+        rx_next_s1  <= rx_next;
+        rx_off_s1   <= rx_next - oldest_nxt;
+        rx_nak_s1   <= fd_rx_nak;
+        rx_first_s1 <= fd_rx_nak_first;
+        rx_cnt_s1   <= fd_rx_nak_cnt;
+      end
+    end
+  end
+
+  assign rx_use = rx_valid_s1 && !fk_flush;
+  assign ack_off = rx_off_s1;
+  assign unacked = {{(SEQ_W - UNACK_W) {1'b0}}, fr_unacked};
   assign ack_ok = rx_use && (ack_off != {SEQ_W{1'b0}}) && (ack_off <= unacked);
-  assign oldest_nxt = ack_ok ? ack_next : oldest_q;
-  assign gnak = rx_use && (fd_rx_nak == PAL_FL_NAK_GOBACK);
-  assign snak = rx_use && (fd_rx_nak == PAL_FL_NAK_SEL);
+  assign oldest_nxt = ack_ok ? rx_next_s1 : oldest_q;
+  assign gnak = rx_use && (rx_nak_s1 == PAL_FL_NAK_GOBACK);
+  assign snak = rx_use && (rx_nak_s1 == PAL_FL_NAK_SEL);
 
   // A selective NAK that finds the queue full becomes a go-back
   assign q_full = ({{QADDR_W{1'b0}}, hd_valid_q} + rest_cnt_q) == QDEPTH[QADDR_W:0];
@@ -338,7 +371,7 @@ module pal_fl_rpl (
   wire [QADDR_W-1:0] rest_rd_inc;
   wire [QADDR_W-1:0] rest_wr_inc;
 
-  assign push_data = {fd_rx_nak_first, fd_rx_nak_cnt};
+  assign push_data = {rx_first_s1, rx_cnt_s1};
   assign hd_done = hd_valid_q && (!tr_valid || (take_q && (tr_cnt == CNT_ONE)));
   assign hd_keep = hd_valid_q && !hd_done;
   assign rest_pop = !hd_keep && (rest_cnt_q != {(QADDR_W + 1) {1'b0}});

@@ -121,14 +121,19 @@ module tb;
     longint at;
     int idx;
     longint seq;
+    logic [DATA_W-1:0] data;
   } beat_t;
   beat_t tx_beats [$];
   beat_t rpl_beats[$];
 
-  // Inputs as the edge samples them
+  // Inputs as the edge samples them. The ack and NAK of a flit are used in
+  // the cycle after the decoder presents them.
   bit a_active, a_flush, a_linkup, a_rstart, a_new, a_rpl, a_rx, a_rpl_valid;
   int a_type, a_nak, a_cnt, a_timer, a_thresh;
   longint a_ack, a_first;
+  bit d_rx;
+  int d_nak, d_cnt;
+  logic [SEQ_W-1:0] d_ack, d_first;
   logic [SEQ_W-1:0] a_rpl_seq;
 
   // Stand-in knobs and state
@@ -207,7 +212,7 @@ module tb;
       return;
     end
 
-    use_rx = a_rx && a_active && (a_type == TYPE_DATA || a_type == TYPE_CTRL);
+    use_rx = a_rx;
     ack_ok = use_rx && a_ack + 1 > m_oldest && a_ack + 1 <= m_next;
     oldest_new = ack_ok ? a_ack + 1 : m_oldest;
     gnak = use_rx && a_nak == NAK_GOBACK;
@@ -339,7 +344,7 @@ module tb;
       e = rpl_beats.pop_front();
       if (!fr_beat_valid || int'(fr_beat_idx) != e.idx)
         fail($sformatf("replayed beat %0d of flit %0d missing", e.idx, e.seq));
-      else if (fr_beat_data !== w_beat[e.seq][e.idx])
+      else if (fr_beat_data !== e.data)
         fail($sformatf("replayed beat %0d of flit %0d differs", e.idx, e.seq));
     end else if (fr_beat_valid) fail("unexpected replayed beat");
   endtask
@@ -355,7 +360,7 @@ module tb;
       ft_beat_valid = 1;
       ft_beat_idx = 2'(e.idx);
       ft_beat_seq = SEQ_W'(e.seq % SEQS);
-      ft_beat_data = w_beat[e.seq][e.idx];
+      ft_beat_data = e.data;
     end
     fe_new_take = 0;
     fe_rpl_take = 0;
@@ -365,7 +370,7 @@ module tb;
       if (chance(p_take)) begin
         fe_rpl_take = 1;
         last_take   = step + 1;
-        for (int b = 0; b < 4; b++) rpl_beats.push_back('{step + 1 + b, b, cand});
+        for (int b = 0; b < 4; b++) rpl_beats.push_back('{step + 1 + b, b, cand, w_beat[cand][b]});
         n_replayed++;
       end
     end else if (chance(p_new) && m_next - m_oldest < window) begin
@@ -380,7 +385,7 @@ module tb;
       w_share[m_next] = ft_new_share;
       for (int b = 0; b < 4; b++) begin
         for (int w = 0; w < DATA_W / 32; w++) w_beat[m_next][b][32*w+:32] = $urandom();
-        tx_beats.push_back('{step + 2 + b, b, m_next});
+        tx_beats.push_back('{step + 2 + b, b, m_next, w_beat[m_next][b]});
       end
       n_new++;
       if (m_next - m_oldest + 1 == window && window == 1) n_full_1++;
@@ -449,14 +454,21 @@ module tb;
     a_rpl = fe_rpl_take;
     a_rpl_valid = fr_rpl_valid;
     a_rpl_seq = fr_rpl_seq;
-    a_rx = fd_rx_valid;
-    a_type = fd_rx_type;
-    a_nak = fd_rx_nak;
-    a_cnt = fd_rx_nak_cnt;
     a_timer = fk_replay_timer;
     a_thresh = fk_retrain_thresh;
-    a_ack = unwrap(fd_rx_ack, m_oldest - 1);
-    a_first = unwrap(fd_rx_nak_first, m_oldest);
+    a_rx = d_rx && !fk_flush;
+    a_nak = d_nak;
+    a_cnt = d_cnt;
+    a_ack = unwrap(d_ack, m_oldest - 1);
+    a_first = unwrap(d_first, m_oldest);
+    d_rx = fd_rx_valid && fk_active && !fk_flush
+        && (fd_rx_type == TYPE_DATA || fd_rx_type == TYPE_CTRL);
+    if (fd_rx_valid) begin
+      d_nak   = fd_rx_nak;
+      d_cnt   = fd_rx_nak_cnt;
+      d_ack   = fd_rx_ack;
+      d_first = fd_rx_nak_first;
+    end
   endtask
 
   task automatic cycle();
@@ -503,6 +515,7 @@ module tb;
     rst_n = 0;
     {fe_new_take, fe_rpl_take, fd_rx_valid, fk_flush, fk_linkup, fk_retrain_start, ft_beat_valid} = '0;
     model_reset();
+    d_rx = 0;
     tx_beats.delete();
     rpl_beats.delete();
     retrain_left = 0;
