@@ -103,6 +103,34 @@ module tb;
     return {par, crc};
   endfunction
 
+  // Check the reference itself on the specification's worked example, a
+  // data flit with payload byte i equal to i
+  task automatic check_reference();
+    bit [2047:0] flit;
+    logic [7:0] r1, r0, fb;
+    logic [63:0] par;
+    logic [63:0] want_par;
+    flit = '0;
+    for (int i = 0; i < PAYLOAD_BYTES; i++) flit[8*i+:8] = 8'(i);
+    flit[8*236+:64] = 64'h000000100E800C05;
+    flit[8*244+:32] = pal_zlib_crc32(flit, 244);
+    for (int k = 0; k < 4; k++) begin
+      r1 = 0;
+      r0 = 0;
+      for (int j = 0; j < 62; j++) begin
+        fb = flit[8*(4*j+k)+:8] ^ r1;
+        r1 = r0 ^ gf_mul(fb, 8'h03);
+        r0 = gf_mul(fb, 8'h02);
+      end
+      par[8*k+:8] = r1;
+      par[32+8*k+:8] = r0;
+    end
+    want_par = {8'h4f, 8'ha4, 8'h69, 8'hc0, 8'h0f, 8'hcc, 8'h8b, 8'h3e};
+    if (flit[8*244+:32] != 32'hA1060307)
+      fail($sformatf("reference CRC %h on the worked example", flit[8*244+:32]));
+    if (par != want_par) fail($sformatf("reference parity %h on the worked example", par));
+  endtask
+
   // Beats carry their frame number and position so that a splice shows
   function automatic logic [DATA_W-1:0] make_beat(input int frame, input int pos);
     logic [DATA_W-1:0] d;
@@ -479,6 +507,9 @@ module tb;
     drv_busy = 0;
     model_reset();
     knobs(60, 30, 20, 0);
+
+    $display("tx: reference CRC and parity on the worked example");
+    check_reference();
 
     // First beat offered in the first cycle after reset
     $display("tx: reset and an access in the first cycle after it");
