@@ -1,0 +1,36 @@
+# Flit link replay controller proofs at 4-bit sequence numbers, with the
+# transmit control, which holds the window rule
+#
+# The window task is an unbounded proof with a buffer of 4 flits, a queue
+# of 2 ranges and a window register from 1 to 4. The replay task is a
+# bounded check of 26 cycles from reset with a buffer of 2 flits, so that
+# entries are reused inside the bound, and a replay timer of 4 to 12
+# cycles, so that go-backs fall inside it.
+
+[tasks]
+window
+replay
+
+[options]
+window: mode prove
+replay: mode bmc
+replay: depth 26
+
+[engines]
+window: abc pdr
+replay: abc bmc3
+
+[script]
+window: read_slang -I . -D PROVE_WINDOW pal_ram_sp.v pal_ram_1r1w.v pal_fl_tx_ctl.v pal_fl_rpl_buf.v pal_fl_rpl.v pal_fl_rpl_fv.sv --top pal_fl_rpl_fv
+replay: read_slang -I . -D PROVE_REPLAY pal_ram_sp.v pal_ram_1r1w.v pal_fl_tx_ctl.v pal_fl_rpl_buf.v pal_fl_rpl.v pal_fl_rpl_fv.sv --top pal_fl_rpl_fv
+prep -top pal_fl_rpl_fv
+
+[files]
+rtl/flink/include/pal_fl_params.vh
+rtl/flink/include/pal_fl_flit.vh
+rtl/common/pal_ram_sp.v
+rtl/common/pal_ram_1r1w.v
+rtl/flink/tx/pal_fl_tx_ctl.v
+rtl/flink/rpl/pal_fl_rpl_buf.v
+rtl/flink/rpl/pal_fl_rpl.v
+formal/fl_rpl/pal_fl_rpl_fv.sv
