@@ -4,6 +4,7 @@ module pal_fl_rpl_chk #(
     parameter SEQ_W   = 10,
     parameter IDX_W   = 7,
     parameter DATA_W  = 512,
+    parameter SHARE_W = 96,
     parameter QDEPTH  = 8,
     parameter QADDR_W = 3
 ) (
@@ -14,6 +15,7 @@ module pal_fl_rpl_chk #(
     input logic [15:0] fk_replay_timer,
     input logic [7:0] fk_retrain_thresh,
     input logic [SEQ_W-1:0] ft_new_seq,
+    input logic [SHARE_W-1:0] ft_new_share,
     input logic ft_beat_valid,
     input logic [1:0] ft_beat_idx,
     input logic [SEQ_W-1:0] ft_beat_seq,
@@ -22,6 +24,7 @@ module pal_fl_rpl_chk #(
     input logic fe_rpl_take,
     input logic fr_rpl_valid,
     input logic [SEQ_W-1:0] fr_rpl_seq,
+    input logic [SHARE_W-1:0] fr_rpl_share,
     input logic fr_beat_valid,
     input logic [1:0] fr_beat_idx,
     input logic [DATA_W-1:0] fr_beat_data,
@@ -47,6 +50,18 @@ module pal_fl_rpl_chk #(
   function automatic seq_t off(input seq_t a, input seq_t b);
     return seq_t'(a - b);
   endfunction
+
+  // Shadow of every share written
+  logic [SHARE_W-1:0] share_shadow[FLITS];
+
+  always_ff @(posedge clk) begin
+    if (fe_new_take && !fk_flush) share_shadow[ft_new_seq[IDX_W-1:0]] <= ft_new_share;
+  end
+
+  a_share_own :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fr_rpl_valid |-> fr_rpl_share == share_shadow[fr_rpl_seq[IDX_W-1:0]])
+  else $error("rpl: share presented with flit %0d is not its own", fr_rpl_seq);
 
   // Shadow of every beat written, with the number that wrote it
   logic [DATA_W-1:0] shadow[FLITS][4];
@@ -163,6 +178,7 @@ bind pal_fl_rpl pal_fl_rpl_chk #(
     .SEQ_W  (SEQ_W),
     .IDX_W  (IDX_W),
     .DATA_W (DATA_W),
+    .SHARE_W(SHARE_W),
     .QDEPTH (QDEPTH),
     .QADDR_W(QADDR_W)
 ) u_rpl_chk (
@@ -173,6 +189,7 @@ bind pal_fl_rpl pal_fl_rpl_chk #(
     .fk_replay_timer(fk_replay_timer),
     .fk_retrain_thresh(fk_retrain_thresh),
     .ft_new_seq(ft_new_seq),
+    .ft_new_share(ft_new_share),
     .ft_beat_valid(ft_beat_valid),
     .ft_beat_idx(ft_beat_idx),
     .ft_beat_seq(ft_beat_seq),
@@ -181,6 +198,7 @@ bind pal_fl_rpl pal_fl_rpl_chk #(
     .fe_rpl_take(fe_rpl_take),
     .fr_rpl_valid(fr_rpl_valid),
     .fr_rpl_seq(fr_rpl_seq),
+    .fr_rpl_share(fr_rpl_share),
     .fr_beat_valid(fr_beat_valid),
     .fr_beat_idx(fr_beat_idx),
     .fr_beat_data(fr_beat_data),

@@ -56,6 +56,29 @@ module pal_fl_tx_chk #(
       ft_buffered < 2 |-> s_axis_tready)
   else $error("tx: first beat refused with the window open");
 
+  // The window never exceeds its register, unless software lowered the
+  // register below what was already in flight
+  logic [8:0] in_flight;
+  logic [7:0] window_q;
+  logic lowered;
+  assign in_flight = 9'(fr_unacked) + 9'(ft_buffered);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      lowered  <= 1'b0;
+    end else begin
+      window_q <= fk_window;
+      if (in_flight <= 9'(fk_window)) lowered <= 1'b0;
+      else if (fk_window != window_q) lowered <= 1'b1;
+    end
+  end
+
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight <= 9'(fk_window) || lowered || fk_window != window_q)
+  else $error("tx: %0d flits in flight past window %0d", in_flight, fk_window);
+
   // Buffer and window bounds
   a_buffered_max :
   assert property (@(posedge clk) disable iff (!rst_n) ft_buffered <= 2 && whole <= ft_buffered)
