@@ -157,7 +157,8 @@ module pal_fl_rpl_fv (
     return seq_t'(a - b);
   endfunction
 
-  // Encoder: boundaries at least four cycles apart, one choice each
+  // Encoder: boundaries at least four cycles apart, one choice each, and a
+  // presented replay ahead of a new flit
   logic [2:0] since_take = 3'd4;
   always @(posedge clk) begin
     if (fe_new_take || fe_rpl_take) since_take <= 3'd1;
@@ -167,6 +168,7 @@ module pal_fl_rpl_fv (
   assume property (@(posedge clk) !(fe_new_take && fe_rpl_take));
   assume property (@(posedge clk) !fe_new_take || ft_new_valid);
   assume property (@(posedge clk) !fe_rpl_take || fr_rpl_valid);
+  assume property (@(posedge clk) !fe_new_take || !fr_rpl_valid);
   assume property (@(posedge clk) !init || !(fe_new_take || fe_rpl_take || fd_rx_valid));
 
   // Window register, held at one value from 1 to the buffer size

@@ -146,7 +146,7 @@ module tb;
   int errors;
   int n_new, n_replayed, n_gb, n_timer, n_snak, n_over, n_gnak, n_progress, n_flush;
   int n_retrain, n_linkup, n_retrain_req, n_wrap, n_full_1, n_full_128, n_trim, n_gap_take;
-  int n_reset, n_ahead;
+  int n_reset, n_ahead, n_linkup_shown;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -332,6 +332,12 @@ module tb;
       else if (int'(fr_rpl_seq) != cand % SEQS)
         fail($sformatf("presented %0d, model %0d", fr_rpl_seq, cand % SEQS));
       else if (fr_rpl_share !== w_share[cand]) fail($sformatf("share of replayed flit %0d", cand));
+    end
+    // The oldest unacked flit shows in the cycle after link-up, so that it
+    // can leave at the first boundary
+    if (a_linkup && has) begin
+      if (!fr_rpl_valid) fail($sformatf("flit %0d not presented in the cycle after link-up", cand));
+      else n_linkup_shown++;
     end
     gap = (has && !fr_rpl_valid) ? gap + 1 : 0;
     if (gap > SHOW_LAT) fail($sformatf("flit %0d due but not presented", cand));
@@ -670,6 +676,8 @@ module tb;
     if (n_full_1 == 0 || n_full_128 == 0 || n_wrap == 0) fail("window limits or wrap not reached");
     if (n_flush == 0 || n_linkup == 0 || n_retrain_req == 0)
       fail("flush, link-up or retrain request not exercised");
+    $display("rpl: %0d link-ups with a replay shown in the next cycle", n_linkup_shown);
+    if (n_linkup_shown == 0) fail("no link-up with flits to replay");
 
     if (errors == 0) $display("PASS: pal_fl_rpl unit test, %0d steps", step);
     else $display("FAIL: pal_fl_rpl unit test, %0d errors", errors);
