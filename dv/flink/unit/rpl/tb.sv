@@ -146,7 +146,7 @@ module tb;
   int errors;
   int n_new, n_replayed, n_gb, n_timer, n_snak, n_over, n_gnak, n_progress, n_flush;
   int n_retrain, n_linkup, n_retrain_req, n_wrap, n_full_1, n_full_128, n_trim, n_gap_take;
-  int n_reset, n_ahead, n_linkup_shown;
+  int n_reset, n_ahead, n_linkup_shown, n_pass_gb, n_pass_range;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -245,9 +245,12 @@ module tb;
         || (m_oldest == m_next && m_queue[0].first >= m_oldest)))
       void'(m_queue.pop_front());
 
-    // Ack
+    // Ack, counting those that pass the go-back pointer or the head range
     if (ack_ok) begin
       n_progress++;
+      if (m_gb_ptr < m_gb_end && m_gb_ptr < oldest_new) n_pass_gb++;
+      if (m_queue.size() != 0 && m_queue[0].first < oldest_new && !(m_gb_ptr < m_gb_end))
+        n_pass_range++;
       if (m_gb_ptr < m_gb_end) begin
         if (m_gb_end <= oldest_new) m_gb_ptr = m_gb_end;
         else if (m_gb_ptr < oldest_new) m_gb_ptr = oldest_new;
@@ -677,6 +680,9 @@ module tb;
     if (n_flush == 0 || n_linkup == 0 || n_retrain_req == 0)
       fail("flush, link-up or retrain request not exercised");
     $display("rpl: %0d link-ups with a replay shown in the next cycle", n_linkup_shown);
+    $display("rpl: %0d acks passed the go-back pointer and %0d the head range", n_pass_gb,
+             n_pass_range);
+    if (n_pass_gb == 0 || n_pass_range == 0) fail("no ack passed the go-back pointer or a range");
     if (n_linkup_shown == 0) fail("no link-up with flits to replay");
 
     if (errors == 0) $display("PASS: pal_fl_rpl unit test, %0d steps", step);
