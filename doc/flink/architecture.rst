@@ -136,7 +136,9 @@ Replay controller
    * - ``fr_rpl_valid``
      - enc
      - 1
-     - A flit is due for replay.
+     - A flit is due for replay. An ack or a go-back can move it to another
+       flit, or drop it, without a take, so the encoder uses
+       ``fr_rpl_seq`` and ``fr_rpl_share`` of the cycle of its take.
    * - ``fr_rpl_seq``
      - enc
      - 10
