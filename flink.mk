@@ -9,6 +9,8 @@ FL_UNITS := tx rpl
 FL_TESTS := tx rpl txrpl
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
+FL_SEEDS_tx ?= 1 2 3
+FL_SEEDS_rpl ?= 1 2 3
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))

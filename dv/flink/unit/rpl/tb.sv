@@ -525,6 +525,7 @@ module tb;
     {fe_new_take, fe_rpl_take, fd_rx_valid, fk_flush, fk_linkup, fk_retrain_start, ft_beat_valid} = '0;
     model_reset();
     d_rx = 0;
+    last_take = -10;
     tx_beats.delete();
     rpl_beats.delete();
     retrain_left = 0;
