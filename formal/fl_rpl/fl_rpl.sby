@@ -3,9 +3,12 @@
 #
 # The window task is an unbounded proof with a buffer of 4 flits, a queue
 # of 2 ranges and a window register from 1 to 4. The replay task is a
-# bounded check of 26 cycles from reset with a buffer of 2 flits, so that
+# bounded check of 30 cycles from reset with a buffer of 2 flits, so that
 # entries are reused inside the bound, and a replay timer of 4 to 12
-# cycles, so that go-backs fall inside it.
+# cycles, so that go-backs fall inside it. Both assume an encoder that keeps
+# boundaries four cycles apart and takes a presented replay ahead of a new
+# flit, and a decoder that passes only acks and ranges in the sender's
+# range.
 
 [tasks]
 window
@@ -14,7 +17,7 @@ replay
 [options]
 window: mode prove
 replay: mode bmc
-replay: depth 26
+replay: depth 30
 
 [engines]
 window: abc pdr
