@@ -1,27 +1,24 @@
 # Flit link replay controller proofs at 4-bit sequence numbers, with the
 # transmit control, which holds the window rule
 #
-# The window task is an unbounded proof with a buffer of 4 flits, a queue
-# of 2 ranges and a window register from 1 to 4. The replay task is a
-# bounded check of 30 cycles from reset with a buffer of 2 flits, so that
-# entries are reused inside the bound, and a replay timer of 4 to 12
-# cycles, so that go-backs fall inside it. Both assume an encoder that keeps
-# boundaries four cycles apart and takes a presented replay ahead of a new
-# flit, and a decoder that passes only acks and ranges in the sender's
-# range.
+# Both tasks are unbounded proofs. The window task has a buffer of 4
+# flits, a queue of 2 ranges and a window register from 1 to 4. The replay
+# task has a buffer of 2 flits, so that entries are reused often, and takes
+# about five minutes; with a buffer of 4 flits PDR had not converged after
+# five. Both assume an encoder that keeps boundaries four cycles apart and
+# takes a presented replay ahead of a new flit, a decoder that passes only
+# acks and ranges in the sender's range, settings held at one value, and a
+# replay timer of 4 to 12 cycles.
 
 [tasks]
 window
 replay
 
 [options]
-window: mode prove
-replay: mode bmc
-replay: depth 30
+mode prove
 
 [engines]
-window: abc pdr
-replay: abc bmc3
+abc pdr
 
 [script]
 window: read_slang -I . -D PROVE_WINDOW pal_ram_sp.v pal_ram_1r1w.v pal_fl_tx_ctl.v pal_fl_rpl_buf.v pal_fl_rpl.v pal_fl_rpl_fv.sv --top pal_fl_rpl_fv

@@ -177,8 +177,7 @@ module pal_fl_rpl_fv (
   assume property (@(posedge clk) fk_window >= 8'd1 && fk_window <= FLITS);
   assume property (@(posedge clk) init || fk_window == window_q);
 
-  // Settings held at one value, the replay timer short so that expiries
-  // fall inside the bound
+  // Settings held at one value, and a short replay timer
   logic [15:0] timer_q = 16'd0;
   logic [ 7:0] thresh_q = 8'd0;
   always @(posedge clk) begin
