@@ -3,13 +3,15 @@
 FL_INC := rtl/flink/include
 
 # Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
-FL_UNITS := enc dec lnk
+FL_UNITS := enc dec lnk tx rpl
 
 # Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
-FL_TESTS := dec enc enc_loop lnk
+FL_TESTS := dec enc enc_loop lnk tx rpl txrpl
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 FL_SEEDS_lnk ?= 1 2 3
+FL_SEEDS_tx ?= 1 2 3
+FL_SEEDS_rpl ?= 1 2 3
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
 # Top-level tests, chosen by +test=<name> in dv/flink/top and run as fltop-<name>
