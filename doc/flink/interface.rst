@@ -23,9 +23,10 @@ Ports
 
 There is one clock (``clk``, 400 MHz, shared with the PHY's parallel
 interface) and one active-low asynchronous reset. Every output is driven
-from a flip-flop, and every input is sampled at the rising edge of
-``clk``. A transfer on a valid and ready pair happens at a rising edge at
-which both are high. Cycle ``n`` is the clock period that ends with edge
+from a flip-flop, except ``s_axis_tready``, which is decoded from
+flip-flops alone with no path from any input. Every input is sampled at
+the rising edge of ``clk``. A transfer on a valid and ready pair happens at
+a rising edge at which both are high. Cycle ``n`` is the clock period that ends with edge
 ``n``, and a signal "in cycle ``n``" is the value sampled at that edge.
 
 .. list-table::
