@@ -3,10 +3,10 @@
 FL_INC := rtl/flink/include
 
 # Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
-FL_UNITS :=
+FL_UNITS := rx
 
 # Unit testbenches in dv/flink/unit/<name>, run as flunit-<name>
-FL_TESTS :=
+FL_TESTS := rx rx_small
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))

@@ -1,0 +1,2 @@
++define+RX_SMALL
+-f dv/flink/unit/rx/files.f

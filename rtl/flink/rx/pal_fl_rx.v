@@ -1,0 +1,280 @@
+// Receive sequencer
+
+module pal_fl_rx (
+    clk,
+    rst_n,
+    fk_active,
+    fk_flush,
+    fk_linkup,
+    fk_nak_retry,
+    fd_rx_valid,
+    fd_rx_type,
+    fd_rx_seq,
+    fd_beat_valid,
+    fd_beat_idx,
+    fd_beat_data,
+    fe_nak_take,
+    m_axis_tvalid,
+    m_axis_tdata,
+    m_axis_tlast,
+    fq_ack,
+    fq_nak_valid,
+    fq_nak_kind,
+    fq_nak_first,
+    fq_nak_cnt,
+    fq_expected,
+    fq_deliver,
+    fq_held,
+    fq_ev_dup
+);
+
+  `include "pal_fl_params.vh"
+  `include "pal_fl_flit.vh"
+
+  // Full size by default; the proofs shrink the sequence space and the window
+  parameter SEQ_W = PAL_FL_SEQ_W;
+  parameter SPAN_W = PAL_FL_RX_IDX_W - 1;
+  parameter DUP_SPAN = PAL_FL_DUP_SPAN;
+  parameter DATA_W = PAL_FL_DATA_W;
+  parameter CNT_W = PAL_FL_NAK_CNT_W;
+  parameter NAK_MAX = PAL_FL_NAK_MAX;
+  parameter QUEUE_W = PAL_FL_NAKQ_ADDR_W;
+  parameter TIMER_W = PAL_FL_TIMER_W;
+  parameter HELD_W = PAL_FL_HELD_W;
+
+  localparam SEQS = 1 << SEQ_W;
+  localparam SPAN = 1 << SPAN_W;
+  localparam ROW_W = SPAN_W + 1;
+  localparam BEAT_W = PAL_FL_BEAT_W;
+  localparam [SEQ_W-1:0] SEQ_ONE = 1;
+  localparam [SEQ_W-1:0] SEQ_SPAN = SPAN;
+  localparam [SEQ_W-1:0] DUP_FROM = SEQS - DUP_SPAN;
+  localparam [SEQ_W-1:0] NAK_LIMIT = NAK_MAX;
+  localparam [HELD_W-1:0] HELD_ONE = 1;
+  localparam [1:0] SLOT_BUSY = {2{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // Link control
+  input wire fk_active;
+  input wire fk_flush;
+  input wire fk_linkup;
+  input wire [TIMER_W-1:0] fk_nak_retry;
+
+  // Decoder
+  input wire fd_rx_valid;
+  input wire [PAL_FL_TYPE_W-1:0] fd_rx_type;
+  input wire [SEQ_W-1:0] fd_rx_seq;
+  input wire fd_beat_valid;
+  input wire [BEAT_W-1:0] fd_beat_idx;
+  input wire [DATA_W-1:0] fd_beat_data;
+
+  // Encoder
+  input wire fe_nak_take;
+
+  // Upper layer
+  output wire m_axis_tvalid;
+  output wire [DATA_W-1:0] m_axis_tdata;
+  output wire m_axis_tlast;
+
+  // Ack and NAK for the encoder
+  output wire [SEQ_W-1:0] fq_ack;
+  output wire fq_nak_valid;
+  output wire [PAL_FL_NAK_W-1:0] fq_nak_kind;
+  output wire [SEQ_W-1:0] fq_nak_first;
+  output wire [CNT_W-1:0] fq_nak_cnt;
+
+  // State and events
+  output wire [SEQ_W-1:0] fq_expected;
+  output wire [SEQ_W-1:0] fq_deliver;
+  output wire [HELD_W-1:0] fq_held;
+  output wire fq_ev_dup;
+
+  // E, D, H and the bitmap of held flits over E to E+SPAN-1. D steps when a
+  // flit's first beat leaves, and the fetch number when its delivery starts.
+  reg [SEQ_W-1:0] expected;
+  reg [SEQ_W-1:0] deliver;
+  reg [SEQ_W-1:0] fetch_seq;
+  reg [SEQ_W-1:0] high;
+  reg [SPAN-1:0] held;
+  reg [HELD_W-1:0] held_count;
+
+  // Cycles until the delivery path takes another flit
+  reg [1:0] slot_wait;
+
+  // Flit stored last cycle, whose first beat is being written now
+  reg stored_s1;
+  reg [SEQ_W-1:0] stored_seq_s1;
+  reg dup_q;
+
+  wire rx_data;
+  wire rx_ctrl;
+  wire [SEQ_W-1:0] seq_off;
+  wire [SEQ_W-1:0] high_off;
+  wire [SEQ_W-1:0] gap;
+  wire in_span;
+  wire behind;
+  wire seen;
+  wire fresh;
+  wire dup;
+  wire [SEQ_W-1:0] span_used;
+  wire span_full;
+  wire front;
+  wire bypass;
+  wire step;
+  wire advance;
+  wire raise;
+  wire [SEQ_W-1:0] high_new;
+  wire missing;
+  wire nak_push;
+  wire nak_goback;
+  wire read_start;
+  wire store;
+  wire first_out;
+  wire hole;
+
+  integer i;
+
+  // Classify a passing flit by its offset from E
+  assign rx_data = fd_rx_valid && (fd_rx_type == PAL_FL_TYPE_DATA) && fk_active && !fk_flush;
+  assign rx_ctrl = fd_rx_valid && (fd_rx_type == PAL_FL_TYPE_CTRL) && fk_active && !fk_flush;
+  assign seq_off = fd_rx_seq - expected;
+  assign high_off = high - expected;
+  assign gap = fd_rx_seq - high;
+  assign in_span = seq_off < SEQ_SPAN;
+  assign behind = seq_off >= DUP_FROM;
+  assign seen = held[fd_rx_seq[SPAN_W-1:0]];
+  assign fresh = rx_data && in_span && !seen;
+  assign dup = rx_data && (behind || (in_span && seen));
+
+  // Move E over an in-order flit at once, or over a held flit, while E-D is
+  // below the window
+  assign span_used = expected - deliver;
+  assign span_full = span_used == SEQ_SPAN;
+  assign front = fresh && (seq_off == {SEQ_W{1'b0}}) && !span_full;
+  assign step = held[expected[SPAN_W-1:0]] && !span_full && !fk_flush;
+  assign advance = front || step;
+
+  // Raise H past a data flit at or beyond it, or to a control flit's number
+  // beyond it; the numbers skipped are newly missing
+  assign raise = (fresh && (seq_off >= high_off))
+      || (rx_ctrl && (seq_off <= SEQ_SPAN) && (seq_off > high_off));
+  assign high_new = rx_data ? fd_rx_seq + SEQ_ONE : fd_rx_seq;
+  assign missing = raise && (gap != {SEQ_W{1'b0}});
+  assign nak_push = missing && (gap <= NAK_LIMIT);
+  assign nak_goback = missing && (gap > NAK_LIMIT);
+
+  // Deliver an in-order flit straight from the decoder when nothing waits,
+  // otherwise start the next stored flit. A flit whose first beat is being
+  // written this cycle is read from the next cycle on.
+  assign bypass = front && (deliver == expected) && (slot_wait == 2'd0);
+  assign read_start = (fetch_seq != expected) && (slot_wait == 2'd0) && !fk_flush
+      && !(stored_s1 && (stored_seq_s1 == fetch_seq));
+  assign store = fresh && !bypass;
+
+  // Run the hole timer in ACTIVE while H is ahead of E
+  assign hole = fk_active && (high != expected);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected   <= {SEQ_W{1'b0}};
+      deliver    <= {SEQ_W{1'b0}};
+      fetch_seq  <= {SEQ_W{1'b0}};
+      high       <= {SEQ_W{1'b0}};
+      held       <= {SPAN{1'b0}};
+      held_count <= {HELD_W{1'b0}};
+    end else if (fk_flush) begin
+      expected   <= {SEQ_W{1'b0}};
+      deliver    <= {SEQ_W{1'b0}};
+      fetch_seq  <= {SEQ_W{1'b0}};
+      high       <= {SEQ_W{1'b0}};
+      held       <= {SPAN{1'b0}};
+      held_count <= {HELD_W{1'b0}};
+    end else begin
+      if (advance) expected <= expected + SEQ_ONE;
+      if (first_out) deliver <= deliver + SEQ_ONE;
+      if (bypass || read_start) fetch_seq <= fetch_seq + SEQ_ONE;
+      if (raise) high <= high_new;
+      held_count <= held_count + (fresh ? HELD_ONE : {HELD_W{1'b0}})
+          - (first_out ? HELD_ONE : {HELD_W{1'b0}});
+      for (i = 0; i < SPAN; i = i + 1) begin
+        if (fresh && !front && (fd_rx_seq[SPAN_W-1:0] == i[SPAN_W-1:0])) held[i] <= 1'b1;
+        else if (step && (expected[SPAN_W-1:0] == i[SPAN_W-1:0])) held[i] <= 1'b0;
+      end
+    end
+  end
+
+  // Space deliveries four cycles apart, through a flush as well, so a flit in
+  // delivery always finishes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_wait <= 2'd0;
+    else if (bypass || read_start) slot_wait <= SLOT_BUSY;
+    else if (slot_wait != 2'd0) slot_wait <= slot_wait - 2'd1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_s1     <= 1'b0;
+      stored_seq_s1 <= {SEQ_W{1'b0}};
+      dup_q         <= 1'b0;
+    end else begin
+      stored_s1     <= store;
+      stored_seq_s1 <= fd_rx_seq;
+      dup_q         <= dup;
+    end
+  end
+
+  assign fq_expected = expected;
+  assign fq_deliver = deliver;
+  assign fq_held = held_count;
+  assign fq_ev_dup = dup_q;
+
+  pal_fl_rx_nakq #(
+      .SEQ_W  (SEQ_W),
+      .CNT_W  (CNT_W),
+      .QUEUE_W(QUEUE_W),
+      .TIMER_W(TIMER_W)
+  ) u_nakq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fk_flush    (fk_flush),
+      .fk_linkup   (fk_linkup),
+      .fk_nak_retry(fk_nak_retry),
+      .fe_nak_take (fe_nak_take),
+      .expected    (expected),
+      .advance     (advance),
+      .hole        (hole),
+      .push        (nak_push),
+      .push_first  (high),
+      .push_end    (fd_rx_seq),
+      .goback      (nak_goback),
+      .fq_ack      (fq_ack),
+      .fq_nak_valid(fq_nak_valid),
+      .fq_nak_kind (fq_nak_kind),
+      .fq_nak_first(fq_nak_first),
+      .fq_nak_cnt  (fq_nak_cnt)
+  );
+
+  pal_fl_rx_buf #(
+      .ROW_W (ROW_W),
+      .DATA_W(DATA_W)
+  ) u_buf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fk_flush     (fk_flush),
+      .fd_beat_valid(fd_beat_valid),
+      .fd_beat_idx  (fd_beat_idx),
+      .fd_beat_data (fd_beat_data),
+      .store        (store),
+      .store_row    (fd_rx_seq[ROW_W-1:0]),
+      .bypass       (bypass),
+      .read_start   (read_start),
+      .read_row     (fetch_seq[ROW_W-1:0]),
+      .first_out    (first_out),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast)
+  );
+
+endmodule

@@ -1,0 +1,249 @@
+// Receive NAK queue and hole timer
+
+module pal_fl_rx_nakq (
+    clk,
+    rst_n,
+    fk_flush,
+    fk_linkup,
+    fk_nak_retry,
+    fe_nak_take,
+    expected,
+    advance,
+    hole,
+    push,
+    push_first,
+    push_end,
+    goback,
+    fq_ack,
+    fq_nak_valid,
+    fq_nak_kind,
+    fq_nak_first,
+    fq_nak_cnt
+);
+
+  parameter SEQ_W = 10;
+  parameter CNT_W = 4;
+  parameter QUEUE_W = 3;
+  parameter TIMER_W = 16;
+
+  `include "pal_fl_flit.vh"
+
+  localparam DEPTH = 1 << QUEUE_W;
+  localparam [SEQ_W-1:0] SEQ_ONE = 1;
+  localparam [QUEUE_W:0] COUNT_FULL = DEPTH;
+  localparam [QUEUE_W:0] COUNT_ONE = 1;
+  localparam [QUEUE_W-1:0] PTR_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Link control
+  input wire fk_flush;
+  input wire fk_linkup;
+  input wire [TIMER_W-1:0] fk_nak_retry;
+
+  // Encoder
+  input wire fe_nak_take;
+
+  // Sequence state and newly missing ranges
+  input wire [SEQ_W-1:0] expected;
+  input wire advance;
+  input wire hole;
+  input wire push;
+  input wire [SEQ_W-1:0] push_first;
+  input wire [SEQ_W-1:0] push_end;
+  input wire goback;
+
+  // NAK and ack for the encoder
+  output wire [SEQ_W-1:0] fq_ack;
+  output wire fq_nak_valid;
+  output wire [PAL_FL_NAK_W-1:0] fq_nak_kind;
+  output wire [SEQ_W-1:0] fq_nak_first;
+  output wire [CNT_W-1:0] fq_nak_cnt;
+
+  // Queue of ranges, each kept as first and one-past-last number
+  reg [DEPTH*SEQ_W-1:0] q_first;
+  reg [DEPTH*SEQ_W-1:0] q_end;
+  reg [DEPTH-1:0] q_live;
+  reg [QUEUE_W-1:0] q_rd;
+  reg [QUEUE_W-1:0] q_wr;
+  reg [QUEUE_W:0] q_count;
+  reg goback_due;
+  reg retry_due;
+  reg [TIMER_W-1:0] hole_timer;
+
+  // Presented NAK
+  reg nak_valid_q;
+  reg nak_queued_q;
+  reg [PAL_FL_NAK_W-1:0] nak_kind_q;
+  reg [SEQ_W-1:0] nak_first_q;
+  reg [CNT_W-1:0] nak_cnt_q;
+  reg [SEQ_W-1:0] ack_q;
+
+  wire take_entry;
+  wire take_goback;
+  wire [QUEUE_W:0] left;
+  wire [QUEUE_W-1:0] cand_idx;
+  reg [SEQ_W-1:0] cand_first;
+  reg [SEQ_W-1:0] cand_end;
+  reg cand_live;
+  wire cand_dead;
+  wire [SEQ_W-1:0] cand_behind;
+  wire [SEQ_W-1:0] cand_span;
+  wire cand_trim;
+  wire [SEQ_W-1:0] trim_first;
+  wire [CNT_W-1:0] trim_span;
+  wire drop;
+  wire [QUEUE_W:0] pops;
+  wire [QUEUE_W:0] kept;
+  wire retry_push;
+  wire any_push;
+  wire overflow;
+  wire goback_set;
+  wire goback_next;
+  wire enqueue;
+  wire [SEQ_W-1:0] enq_first;
+  wire [SEQ_W-1:0] enq_end;
+  wire clear;
+  wire timer_run;
+  wire [TIMER_W:0] timer_inc;
+  wire timer_hit;
+
+  integer k;
+
+  // Take what the encoder bound
+  assign take_entry = fe_nak_take && nak_valid_q && nak_queued_q;
+  assign take_goback = fe_nak_take && nak_valid_q && !nak_queued_q;
+
+  // Look at the entry that heads the queue after the take
+  assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
+  assign cand_idx = q_rd + {{(QUEUE_W - 1) {1'b0}}, take_entry};
+
+  always @(*) begin
+    cand_first = {SEQ_W{1'b0}};
+    cand_end   = {SEQ_W{1'b0}};
+    cand_live  = 1'b0;
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      if (cand_idx == k[QUEUE_W-1:0]) begin
+        cand_first = q_first[k*SEQ_W+:SEQ_W];
+        cand_end   = q_end[k*SEQ_W+:SEQ_W];
+        cand_live  = q_live[k];
+      end
+    end
+  end
+
+  // Trim it against E, or drop it once E has passed its last number
+  assign cand_dead = !cand_live || (expected == cand_end);
+  assign cand_behind = expected - cand_first;
+  assign cand_span = cand_end - cand_first;
+  assign cand_trim = cand_behind < cand_span;
+  assign trim_first = cand_trim ? expected : cand_first;
+  assign trim_span = cand_end[CNT_W-1:0] - trim_first[CNT_W-1:0];
+  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && cand_dead;
+  assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
+  assign kept = q_count - pops;
+
+  // Queue a new range, or the hole timer's range when no new range needs the cycle
+  assign retry_push = retry_due && !push;
+  assign any_push = push || retry_push;
+  assign enq_first = push ? push_first : expected;
+  assign enq_end = push ? push_end : expected + SEQ_ONE;
+  assign overflow = any_push && (kept == COUNT_FULL);
+
+  // Fall back to a go-back, which covers every range queued or found until it is sent
+  assign clear = fk_flush || fk_linkup;
+  assign goback_set = goback || overflow;
+  assign goback_next = !clear && (goback_due || goback_set) && !take_goback;
+  assign enqueue = any_push && !goback_due && !goback_set && !clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_rd       <= {QUEUE_W{1'b0}};
+      q_wr       <= {QUEUE_W{1'b0}};
+      q_count    <= {(QUEUE_W + 1) {1'b0}};
+      q_live     <= {DEPTH{1'b0}};
+      goback_due <= 1'b0;
+    end else if (clear || goback_set) begin
+      q_rd       <= {QUEUE_W{1'b0}};
+      q_wr       <= {QUEUE_W{1'b0}};
+      q_count    <= {(QUEUE_W + 1) {1'b0}};
+      q_live     <= {DEPTH{1'b0}};
+      goback_due <= goback_next;
+    end else begin
+      goback_due <= goback_next;
+      q_rd <= q_rd + pops[QUEUE_W-1:0];
+      q_count <= kept + {{QUEUE_W{1'b0}}, enqueue};
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        if (expected == q_end[k*SEQ_W+:SEQ_W]) q_live[k] <= 1'b0;
+      end
+      if (enqueue) begin
+        q_wr <= q_wr + PTR_ONE;
+        q_live[q_wr] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_first <= {(DEPTH * SEQ_W) {1'b0}};
+      q_end   <= {(DEPTH * SEQ_W) {1'b0}};
+    end else if (enqueue) begin
+      q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first;
+      q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
+    end
+  end
+
+  // Run the hole timer while E is missing behind a held flit and does not move.
+  // A bound of 0 expires in every running cycle, like 1.
+  assign timer_run = hole && !advance && !clear;
+  assign timer_inc = {1'b0, hole_timer} + 1'b1;
+  assign timer_hit = timer_run && (timer_inc >= {1'b0, fk_nak_retry});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hole_timer <= {TIMER_W{1'b0}};
+      retry_due  <= 1'b0;
+    end else begin
+      hole_timer <= (timer_run && !timer_hit) ? timer_inc[TIMER_W-1:0] : {TIMER_W{1'b0}};
+      retry_due  <= !clear && (timer_hit || (retry_due && !retry_push));
+    end
+  end
+
+  // Present the go-back, or the trimmed head range, with the ack of the same E
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_valid_q  <= 1'b0;
+      nak_queued_q <= 1'b0;
+      nak_kind_q   <= PAL_FL_NAK_NONE;
+      nak_first_q  <= {SEQ_W{1'b0}};
+      nak_cnt_q    <= {CNT_W{1'b0}};
+      ack_q        <= {SEQ_W{1'b1}};
+    end else begin
+      ack_q <= fk_flush ? {SEQ_W{1'b1}} : expected - SEQ_ONE;
+      if (goback_next) begin
+        nak_valid_q  <= 1'b1;
+        nak_queued_q <= 1'b0;
+        nak_kind_q   <= PAL_FL_NAK_GOBACK;
+        nak_first_q  <= expected;
+        nak_cnt_q    <= {CNT_W{1'b0}};
+      end else if (!clear && !drop && (left != {(QUEUE_W + 1) {1'b0}})) begin
+        nak_valid_q  <= 1'b1;
+        nak_queued_q <= 1'b1;
+        nak_kind_q   <= PAL_FL_NAK_SEL;
+        nak_first_q  <= trim_first;
+        nak_cnt_q    <= trim_span;
+      end else begin
+        nak_valid_q  <= 1'b0;
+        nak_queued_q <= 1'b0;
+        nak_kind_q   <= PAL_FL_NAK_NONE;
+      end
+    end
+  end
+
+  assign fq_ack = ack_q;
+  assign fq_nak_valid = nak_valid_q;
+  assign fq_nak_kind = nak_kind_q;
+  assign fq_nak_first = nak_first_q;
+  assign fq_nak_cnt = nak_cnt_q;
+
+endmodule
