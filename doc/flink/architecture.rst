@@ -455,3 +455,149 @@ single-port macros arranged as four banks of two, one bank for each beat,
 at row ``seq mod 256``. An in-order flit that finds nothing waiting for
 delivery bypasses the buffer, so its first beat leaves on ``m_axis`` two
 cycles after ``fd_rx_valid``.
+
+Receive sequencer
+-----------------
+
+``pal_fl_rx`` is built from three modules: ``pal_fl_rx`` itself holds E,
+D, H, the bitmap and the held count, ``pal_fl_rx_buf`` holds the four
+banks, the write schedule and the delivery path, and ``pal_fl_rx_nakq``
+holds the NAK queue, the hole timer and the registers behind ``fq_ack``
+and ``fq_nak_*``. The unit takes the sequence width, the window, the NAK
+limits and the beat width as parameters, so the proofs can run it at 4-bit
+sequence numbers and a window of 4.
+
+Classification
+~~~~~~~~~~~~~~
+
+A flit is classified in the cycle of ``fd_rx_valid`` (cycle V) from the
+registered E, H and bitmap, and E, H, the bitmap, the held count and the
+NAK queue take the result at the end of that cycle. The read and the write
+of E, H and the bitmap therefore fall in one cycle, and because flits are
+at least four cycles apart, every flit sees the state left by the one
+before it. No hazard or bypass of that state is needed.
+
+E moves by at most one in a cycle, in one of two ways. An in-order flit
+(S equal to E, bit clear) moves E at once while E-D is below the window,
+and its bit is never set. Otherwise E steps over a set bit and clears it.
+The two cannot meet in one cycle, because a set bit at E makes an arriving
+flit numbered E a duplicate. The first way saves a cycle of ack latency
+and lets the bypass decide in cycle V.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Event for a data flit with ``fd_rx_valid`` in cycle V
+   * - V
+     - Classification. Bypass or store decided. A newly missing run is
+       pushed, or a go-back armed.
+   * - V+1
+     - E, H, the bitmap and ``fq_held`` show the flit. ``fq_ev_dup`` is
+       high for a duplicate. Beat 0 is written, unless the flit bypasses.
+   * - V+2
+     - ``fq_ack`` and ``fq_nak_*`` reflect the E of cycle V+1. A bypassed
+       flit's beat 0 is on ``m_axis`` and D has stepped past it.
+   * - V+2 to V+5
+     - A bypassed flit's beats 0 to 3 are on ``m_axis``.
+
+The bypass is taken by an in-order flit when D equals E and the last
+delivery started at least four cycles earlier. With the decoder's five
+cycles, the first delivered beat comes seven cycles after the last PHY
+beat, against a target of 12.
+
+Buffer schedule
+~~~~~~~~~~~~~~~
+
+Each bank is one ``pal_ram_sp`` of 256 x 512 bits, which maps to two
+macros side by side. Beat ``b`` of flit ``S`` is kept in bank ``b`` at row
+``S mod 256``. A bank does one read or one write in a cycle, and the
+schedule below keeps every access on its own bank and cycle, so neither
+the decoder side nor a delivery ever waits for a port.
+
+* A stored flit with ``fd_rx_valid`` in cycle V writes beat ``b`` in cycle
+  V+1+b, from a register stage behind ``fd_beat_*``.
+* A delivery started in cycle R reads beat ``b`` in cycle R+b, and the beat
+  reaches ``m_axis`` in cycle R+2+b, through the bank's output register and
+  the output register. Deliveries start at least four cycles apart, so a
+  new one may begin in the cycle after the previous one's last beat.
+* A read and a write can meet only when R equals V+1, on bank 0. The read
+  then keeps the port, and every write of that flit moves one cycle later,
+  to V+2+b, from a second register stage. These writes fall between the
+  read's own (R+b) and those of the next delivery (R+4+b at the earliest),
+  and they never meet the next flit's writes, which start at V+5 at the
+  earliest on bank 0 while the moved writes end at V+5 on bank 3.
+* A flit is never read before its own beat 0 is written. The one case that
+  could, a flit whose beat 0 is written in cycle R and which is the next to
+  deliver, starts its delivery in cycle R+1. That flit waits one cycle for
+  its own data, not for a port.
+
+Row ``S mod 256`` is free when S is written, because every live flit lies
+from D - 1 (still being read) to E + 127, and E-D never exceeds 128. A new
+number E + 127 is accepted two cycles after D last stepped at the
+earliest, by which time every read of the flit at D - 1 has issued.
+
+Delivery and flush
+~~~~~~~~~~~~~~~~~~
+
+D steps when a flit's first beat leaves on ``m_axis``. A second counter
+(the fetch number) steps when a delivery starts, two cycles earlier, and
+names the row to read. ``fq_held`` counts flits accepted and not yet past
+D, so it equals E-D plus the set bits of the bitmap.
+
+In the cycle of ``fk_flush`` no flit is classified and no delivery starts.
+A flit whose first beat is on ``m_axis`` in the flush cycle, or earlier, is
+delivered whole. A flit whose delivery started in the cycle before the
+flush has its first beat in the output stage, and it is dropped there,
+before any of its beats leaves. It is still in ``fq_held`` in the flush
+cycle, so link control counts it lost. Writes of flits classified before
+the flush still finish, on rows that are then free. From the next cycle E,
+D, H and the fetch number are 0, the bitmap and the NAK queue are empty,
+any go-back is disarmed and ``fq_ack`` is 1,023.
+
+NAK queue and hole timer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue holds 8 ranges as first number and one past the last. A range
+is marked dead in the cycle E reaches its end, so a range that E has
+passed is recognised however long it waits. In every cycle the head
+(after any take in that cycle) is trimmed against E, and the trimmed range
+is registered onto ``fq_nak_*`` together with E - 1 onto ``fq_ack``, so the
+two always come from the same E. A dead head is dropped instead and the
+next one is presented a cycle later. ``fe_nak_take`` pops the presented
+range, or disarms a presented go-back.
+
+A run longer than 15 numbers, or a push that finds 8 ranges queued after
+this cycle's pops, empties the queue and arms a go-back, presented with
+NAK_FIRST = E and NAK_CNT = 0. While it is armed, new ranges are not
+queued. An armed go-back that has not been taken when E reaches H is
+disarmed and never presented again.
+
+The hole timer runs in ACTIVE while E is missing and a later flit is held,
+and restarts when E moves, when it fires and outside ACTIVE. When it
+fires, it queues the run from E up to the first held flit, under the same
+rules as a missing run. The first held flit is found with two
+``pal_ffs`` trees over the bitmap, one over the bits above E's bit and one
+over all of them for the wrap. The range is taken in the cycle after the
+fire, or one cycle later when a missing run is pushed in that cycle, and
+it is given up if E has moved or the hole has closed by then. Because
+fires are NAK_RETRY cycles apart, a range never waits longer.
+
+Verification of the sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench (``make flunit-rx``) drives the decoder side from a
+model of the peer sender and a lossy channel in both directions, and takes
+NAKs through a model encoder at random boundaries. It checks every
+delivered flit against a model of the receive rules of the interface
+specification. ``make flunit-rx_small`` runs the same testbench at 6-bit
+sequence numbers and a window of 8. The bound checker
+``dv/flink/checkers/pal_fl_rx_chk.sv`` carries the same properties as the
+proofs in ``formal/fl_rx`` (``make formal``).
+
+With flits at most one in four cycles, E-D stays below the window at full
+size: E gains on D only while it steps over held flits, at most 127 of
+them at one per cycle, while D steps once every four cycles. The testbench
+reaches 116 of 128. The hold of E at E-D equal to the window is therefore
+not exercised in simulation.

@@ -133,6 +133,14 @@ module pal_fl_rx (
   wire store;
   wire first_out;
   wire hole;
+  reg [SPAN-1:0] above;
+  wire above_found;
+  wire [SPAN_W-1:0] above_index;
+  wire held_found;
+  wire [SPAN_W-1:0] held_index;
+  wire [SPAN_W-1:0] next_held;
+  wire [SPAN_W-1:0] hole_run;
+  wire [SEQ_W-1:0] hole_end;
 
   integer i;
 
@@ -173,8 +181,38 @@ module pal_fl_rx (
       && !(stored_s1 && (stored_seq_s1 == fetch_seq));
   assign store = fresh && !bypass;
 
-  // Run the hole timer in ACTIVE while H is ahead of E
-  assign hole = fk_active && (high != expected);
+  // Run the hole timer in ACTIVE while E is missing and a later flit is
+  // held. Its range runs from E to the first held flit, found in the bitmap
+  // above E's bit, or from the bottom when it wraps.
+  assign hole = fk_active && !held[expected[SPAN_W-1:0]] && held_found;
+
+  always @(*) begin
+    for (i = 0; i < SPAN; i = i + 1) begin
+      above[i] = held[i] && (i[SPAN_W-1:0] > expected[SPAN_W-1:0]);
+    end
+  end
+
+  pal_ffs #(
+      .N(SPAN),
+      .W(SPAN_W)
+  ) u_above (
+      .in   (above),
+      .found(above_found),
+      .index(above_index)
+  );
+
+  pal_ffs #(
+      .N(SPAN),
+      .W(SPAN_W)
+  ) u_held (
+      .in   (held),
+      .found(held_found),
+      .index(held_index)
+  );
+
+  assign next_held = above_found ? above_index : held_index;
+  assign hole_run  = next_held - expected[SPAN_W-1:0];
+  assign hole_end  = expected + {{(SEQ_W - SPAN_W) {1'b0}}, hole_run};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,7 +272,8 @@ module pal_fl_rx (
       .SEQ_W  (SEQ_W),
       .CNT_W  (CNT_W),
       .QUEUE_W(QUEUE_W),
-      .TIMER_W(TIMER_W)
+      .TIMER_W(TIMER_W),
+      .NAK_MAX(NAK_MAX)
   ) u_nakq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -243,8 +282,10 @@ module pal_fl_rx (
       .fk_nak_retry(fk_nak_retry),
       .fe_nak_take (fe_nak_take),
       .expected    (expected),
+      .high        (high),
       .advance     (advance),
       .hole        (hole),
+      .hole_end    (hole_end),
       .push        (nak_push),
       .push_first  (high),
       .push_end    (fd_rx_seq),

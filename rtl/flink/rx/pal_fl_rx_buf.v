@@ -101,6 +101,7 @@ module pal_fl_rx_buf (
   wire [BEATS-1:0] bank_ce;
   wire [BEATS-1:0] bank_we;
   wire [BEATS*ROW_W-1:0] bank_addr;
+  wire [BEATS*DATA_W-1:0] bank_wdata;
   wire [BEATS*DATA_W-1:0] bank_rdata;
   reg [DATA_W-1:0] read_data;
 
@@ -213,8 +214,6 @@ module pal_fl_rx_buf (
   genvar b;
   generate
     for (b = 0; b < BEATS; b = b + 1) begin : g_bank
-      wire [DATA_W-1:0] wdata;
-
       assign bank_read[b] = fetch_now && !fetch_bypass_now && (fetch_idx_now == b);
       assign bank_write_s1[b] = write_s1 && !late_now && (beat_idx_s1 == b);
       assign bank_write_s2[b] = beat_write_s2 && (beat_idx_s2 == b);
@@ -223,7 +222,7 @@ module pal_fl_rx_buf (
       assign bank_we[b] = !bank_read[b];
       assign bank_addr[b*ROW_W+:ROW_W] = bank_read[b] ? fetch_row_now
           : (bank_write_s2[b] ? beat_row_s2 : beat_row_s1);
-      assign wdata = bank_write_s2[b] ? beat_data_s2 : beat_data_s1;
+      assign bank_wdata[b*DATA_W+:DATA_W] = bank_write_s2[b] ? beat_data_s2 : beat_data_s1;
 
       pal_ram_sp #(
           .DEPTH (ROWS),
@@ -234,7 +233,7 @@ module pal_fl_rx_buf (
           .ce   (bank_ce[b]),
           .we   (bank_we[b]),
           .addr (bank_addr[b*ROW_W+:ROW_W]),
-          .wdata(wdata),
+          .wdata(bank_wdata[b*DATA_W+:DATA_W]),
           .rdata(bank_rdata[b*DATA_W+:DATA_W])
       );
     end

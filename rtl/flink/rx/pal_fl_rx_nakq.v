@@ -8,8 +8,10 @@ module pal_fl_rx_nakq (
     fk_nak_retry,
     fe_nak_take,
     expected,
+    high,
     advance,
     hole,
+    hole_end,
     push,
     push_first,
     push_end,
@@ -25,11 +27,13 @@ module pal_fl_rx_nakq (
   parameter CNT_W = 4;
   parameter QUEUE_W = 3;
   parameter TIMER_W = 16;
+  parameter NAK_MAX = 15;
 
   `include "pal_fl_flit.vh"
 
   localparam DEPTH = 1 << QUEUE_W;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
+  localparam [SEQ_W-1:0] NAK_LIMIT = NAK_MAX;
   localparam [QUEUE_W:0] COUNT_FULL = DEPTH;
   localparam [QUEUE_W:0] COUNT_ONE = 1;
   localparam [QUEUE_W-1:0] PTR_ONE = 1;
@@ -47,8 +51,10 @@ module pal_fl_rx_nakq (
 
   // Sequence state and newly missing ranges
   input wire [SEQ_W-1:0] expected;
+  input wire [SEQ_W-1:0] high;
   input wire advance;
   input wire hole;
+  input wire [SEQ_W-1:0] hole_end;
   input wire push;
   input wire [SEQ_W-1:0] push_first;
   input wire [SEQ_W-1:0] push_end;
@@ -97,6 +103,7 @@ module pal_fl_rx_nakq (
   wire [QUEUE_W:0] pops;
   wire [QUEUE_W:0] kept;
   wire retry_push;
+  wire retry_long;
   wire any_push;
   wire overflow;
   wire goback_set;
@@ -143,17 +150,21 @@ module pal_fl_rx_nakq (
   assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
   assign kept = q_count - pops;
 
-  // Queue a new range, or the hole timer's range when no new range needs the cycle
-  assign retry_push = retry_due && !push;
-  assign any_push = push || retry_push;
+  // Queue a new range, or the hole timer's range when no new range needs the
+  // cycle. The timer's range runs from E to the first held flit, and it is
+  // given up when that hole has closed.
+  assign retry_push = retry_due && hole && !push;
+  assign retry_long = retry_push && ((hole_end - expected) > NAK_LIMIT);
+  assign any_push = push || (retry_push && !retry_long);
   assign enq_first = push ? push_first : expected;
-  assign enq_end = push ? push_end : expected + SEQ_ONE;
+  assign enq_end = push ? push_end : hole_end;
   assign overflow = any_push && (kept == COUNT_FULL);
 
-  // Fall back to a go-back, which covers every range queued or found until it is sent
+  // Fall back to a go-back, which covers every range queued or found until
+  // it is sent. An armed go-back is dropped unsent once E has reached H.
   assign clear = fk_flush || fk_linkup;
-  assign goback_set = goback || overflow;
-  assign goback_next = !clear && (goback_due || goback_set) && !take_goback;
+  assign goback_set = goback || retry_long || overflow;
+  assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
   assign enqueue = any_push && !goback_due && !goback_set && !clear;
 
   always @(posedge clk or negedge rst_n) begin
@@ -205,7 +216,7 @@ module pal_fl_rx_nakq (
       retry_due  <= 1'b0;
     end else begin
       hole_timer <= (timer_run && !timer_hit) ? timer_inc[TIMER_W-1:0] : {TIMER_W{1'b0}};
-      retry_due  <= !clear && (timer_hit || (retry_due && !retry_push));
+      retry_due  <= !clear && (timer_hit || (retry_due && hole && !advance && !retry_push));
     end
   end
 

@@ -37,6 +37,9 @@ module tb;
 
   // One-way delays of the channel model, in cycles
   localparam int FWD_DELAY = 24;
+
+  // Replay timer of the model sender, well above the NAK retry bound
+  localparam int REPLAY_TIMER = 2000;
   localparam int REV_DELAY = 24;
 
   // Sequencer share of the receive latency: fd_rx_valid to first delivered
@@ -167,6 +170,8 @@ module tb;
   int lose_first[int];
   int p_loss, p_rloss, p_gap, p_take, p_ctrl;
   int s_refresh;
+  int s_timer;
+  bit s_progress;
   bit s_new_ok;
 
   // Requests for the next cycle
@@ -188,7 +193,7 @@ module tb;
   bit m_armed, m_goback_maybe;
   bit m_dup_next;
   int m_hole_run, m_prev_e;
-  bit m_retry_ok[int];
+  int m_retry_ok[int];
 
   // Delivery monitor
   int mon_beat, mon_num, mon_session;
@@ -200,7 +205,7 @@ module tb;
   // Coverage
   int n_data, n_ctrl, n_fresh, n_dup, n_deliv, n_bypass_checked, n_sel, n_goback, n_retry;
   int n_flush, n_flush_mid, n_reset, n_linkup, n_wrap, n_full_cycles, n_inactive_drop;
-  int n_late, n_trim, n_ctrl_nak, max_span;
+  int n_trim, n_ctrl_nak, max_span, n_timer_rewind, n_cancel;
 
   function automatic int wrap(input int s);
     return ((s % SEQS) + SEQS) % SEQS;
@@ -260,6 +265,8 @@ module tb;
     s_goback = 0;
     s_sel.delete();
     s_idle = 0;
+    s_timer = 0;
+    s_progress = 0;
     lose_first.delete();
   endtask
 
@@ -350,10 +357,14 @@ module tb;
       end
       if (!m_queue[i].retry) break;
     end
-    if (idx < 0 && cnt == 1 && m_retry_ok.exists(f_abs)) begin
-      n_retry++;
-      m_retry_ok.delete(f_abs);
-      return;
+    if (idx < 0) begin
+      foreach (m_retry_ok[k]) begin
+        if (k <= f_abs && k + m_retry_ok[k] == f_abs + cnt) begin
+          n_retry++;
+          m_retry_ok.delete(k);
+          return;
+        end
+      end
     end
     if (idx < 0) begin
       fail($sformatf("selective NAK %0d+%0d matches no queued range", f_abs, cnt));
@@ -365,19 +376,51 @@ module tb;
   // Hole timer of the rules, on the E seen at the port: it runs in ACTIVE
   // while H is ahead of E and restarts when E moves or it fires
   task automatic model_hole_timer(input int e_abs, input bit active_then);
-    if (!active_then || m_high == e_abs || e_abs != m_prev_e) m_hole_run = 0;
+    int next_held;
+    bit hole;
+    next_held = -1;
+    for (int n = e_abs + 1; n < e_abs + WINDOW; n++) begin
+      if (m_recv.exists(n)) begin
+        next_held = n;
+        break;
+      end
+    end
+    hole = active_then && !m_recv.exists(e_abs) && next_held >= 0;
+    if (!hole || e_abs != m_prev_e) m_hole_run = 0;
     else begin
       m_hole_run++;
       if (m_hole_run >= fk_nak_retry) begin
         m_hole_run = 0;
-        m_retry_ok[e_abs] = 1;
+        m_retry_ok[e_abs] = next_held - e_abs;
         if (!m_armed) begin
-          if (m_queue.size() >= QDEPTH) m_goback_maybe = 1;
-          m_queue.push_back('{first: e_abs, cnt: 1, retry: 1});
+          if (m_queue.size() >= QDEPTH || next_held - e_abs > NAK_MAX) m_goback_maybe = 1;
+          else m_queue.push_back('{first: e_abs, cnt: next_held - e_abs, retry: 1});
         end
       end
     end
     m_prev_e = e_abs;
+  endtask
+
+  // An armed go-back is dropped unsent once E has reached H
+  task automatic model_goback_drop(input int e_abs);
+    if (e_abs == m_high) begin
+      m_armed = 0;
+      m_goback_maybe = 0;
+    end
+  endtask
+
+  // Replay timer of the peer sender: a go-back when nothing was acked for
+  // REPLAY_TIMER cycles
+  task automatic sender_timer();
+    if (!fk_active || s_oldest == s_next || s_progress) s_timer = 0;
+    else if (++s_timer >= REPLAY_TIMER) begin
+      s_timer = 0;
+      s_goback = 1;
+      s_ptr = s_oldest;
+      s_sel.delete();
+      n_timer_rewind++;
+    end
+    s_progress = 0;
   endtask
 
   // Sender of the peer: replays, new flits and control flits at its boundaries
@@ -444,8 +487,12 @@ module tb;
       int a_abs;
       b = rev.pop_front();
       a_abs = s_oldest - 1 + wrap(b.ack - (s_oldest - 1));
-      if (a_abs + 1 > s_oldest && a_abs + 1 <= s_next) s_oldest = a_abs + 1;
+      if (a_abs + 1 > s_oldest && a_abs + 1 <= s_next) begin
+        s_oldest   = a_abs + 1;
+        s_progress = 1;
+      end
       if (b.kind == K_GOBACK) begin
+        s_timer = 0;
         s_goback = 1;
         s_ptr = s_oldest;
         s_sel.delete();
@@ -625,8 +672,10 @@ module tb;
     req_linkup = 0;
     fk_active  = active_req;
     sender_receive();
+    sender_timer();
     sender_step();
     if (!quiet) encoder_step();
+    model_goback_drop(unwrap_from(m_deliver, int'(fq_expected)));
     driver_step(!quiet, started, f);
     if (started) begin
       bit in_order;
@@ -939,6 +988,38 @@ module tb;
     $display("%s: E-D reached %0d of %0d, held there for %0d cycles", NAME, max_span, WINDOW,
              n_full_cycles);
 
+    // An armed go-back dropped unsent once E reaches H: the sender's own
+    // replay timer fills the run while the encoder takes nothing
+    $display("%s: armed go-back dropped when E reaches H", NAME);
+    base = s_next;
+    scripted_start(base + NAK_MAX + 4);
+    for (int i = 1; i <= NAK_MAX + 1; i++) lose_first[base+i] = 1;
+    p_take = 0;
+    run(FWD_DELAY + (NAK_MAX + 6) * 4 + 10);
+    if (!(fq_nak_valid && fq_nak_kind == K_GOBACK)) fail("long run did not arm a go-back");
+    run(REPLAY_TIMER + 200);
+    if (fq_nak_valid) fail("armed go-back still presented with E at H");
+    p_take = 1000;
+    drain(3000);
+    want.delete();
+    expect_naks("go-back dropped", want);
+
+    // Flushes in the middle of traffic
+    $display("%s: flushes in the middle of traffic", NAME);
+    repeat (16) begin
+      knobs(20, 0, 100, 1000, 40);
+      s_limit = s_next + 64;
+      run($urandom_range(120, 30));
+      req_flush = 1;
+      tick();
+    end
+    knobs(0, 0, 0, 1000, 40);
+    s_limit = s_next + 8;
+    drain(3000);
+    $display("%s: %0d flushes, %0d in mid-delivery, %0d dropping a flit before its first beat left",
+             NAME, n_flush, n_flush_mid, n_cancel);
+    if (n_flush_mid == 0 || n_cancel == 0) fail("flush in mid-delivery not reached");
+
     // Random traffic with losses both ways, duplicates and sequence wraps
     $display("%s: random traffic with losses both ways", NAME);
     knobs(60, 60, 100, 700, 40);
@@ -982,8 +1063,8 @@ module tb;
     $display("%s: %0d data and %0d control flits, %0d stored, %0d duplicates, %0d delivered", NAME,
              n_data, n_ctrl, n_fresh, n_dup, n_deliv);
     $display(
-        "%s: %0d selective NAKs (%0d hole timer retries, %0d trimmed), %0d go-backs, %0d from control flits",
-        NAME, n_sel, n_retry, n_trim, n_goback, n_ctrl_nak);
+        "%s: %0d selective NAKs (%0d hole timer retries, %0d trimmed), %0d go-backs, %0d from control flits, %0d sender timer rewinds",
+        NAME, n_sel, n_retry, n_trim, n_goback, n_ctrl_nak, n_timer_rewind);
     $display(
         "%s: %0d flushes (%0d in mid-delivery), %0d link-ups, %0d resets, %0d wraps, %0d dropped outside ACTIVE",
         NAME, n_flush, n_flush_mid, n_linkup, n_reset, n_wrap, n_inactive_drop);
@@ -995,6 +1076,9 @@ module tb;
     else $display("FAIL: pal_fl_rx unit test (%s), %0d errors", NAME, errors);
     $finish;
   end
+
+  // Flushes that drop a flit in the output stage, for coverage only
+  always @(posedge clk) if (rst_n && dut.u_buf.cancel) n_cancel++;
 
   // Cycle watchdog
   initial begin
