@@ -534,9 +534,10 @@ the decoder side nor a delivery ever waits for a port.
   its own data, not for a port.
 
 Row ``S mod 256`` is free when S is written, because every live flit lies
-from D - 1 (still being read) to E + 127, and E-D never exceeds 128. A new
-number E + 127 is accepted two cycles after D last stepped at the
-earliest, by which time every read of the flit at D - 1 has issued.
+from D - 1 (still being read) to E + 127, and E-D never exceeds 128. The
+one number that shares a row with D - 1 is accepted no earlier than the
+cycle after D steps past that flit, so each of its writes comes at least
+four cycles after the read of the same bank.
 
 Delivery and flush
 ~~~~~~~~~~~~~~~~~~
@@ -588,16 +589,43 @@ Verification of the sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit testbench (``make flunit-rx``) drives the decoder side from a
-model of the peer sender and a lossy channel in both directions, and takes
-NAKs through a model encoder at random boundaries. It checks every
-delivered flit against a model of the receive rules of the interface
-specification. ``make flunit-rx_small`` runs the same testbench at 6-bit
-sequence numbers and a window of 8. The bound checker
-``dv/flink/checkers/pal_fl_rx_chk.sv`` carries the same properties as the
-proofs in ``formal/fl_rx`` (``make formal``).
+model of the peer sender, with its replay timer, and a lossy channel in
+both directions, and takes NAKs through a model encoder at random
+boundaries. It checks every delivered flit against a model of the receive
+rules of the interface specification, and it measures the bypass latency.
+``make flunit-rx_small`` runs the same testbench at 6-bit sequence numbers
+and a window of 8. The bound checker ``dv/flink/checkers/pal_fl_rx_chk.sv``
+carries the properties of the proofs as concurrent assertions, and both
+testbenches run with it.
+
+The proofs in ``formal/fl_rx`` (``make formal``) run the unit at 4-bit
+sequence numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Task
+     - Properties
+     - Kind
+   * - ``control``
+     - E never passes a number that did not arrive. E-D never exceeds the
+       window. A presented NAK names only numbers above the ack beside it.
+     - Unbounded (PDR), window 4
+   * - ``order``
+     - Delivered flits come in order, each once, with the beats they
+       arrived with, four beats on consecutive cycles.
+     - Bounded, depth 28, window 2
+   * - ``ownership``
+     - No buffer write lands on an entry that is held, waiting for
+       delivery or being read.
+     - Bounded, depth 22, window 2
 
 With flits at most one in four cycles, E-D stays below the window at full
-size: E gains on D only while it steps over held flits, at most 127 of
-them at one per cycle, while D steps once every four cycles. The testbench
-reaches 116 of 128. The hold of E at E-D equal to the window is therefore
-not exercised in simulation.
+size. E gains on D only while it steps over held flits, at most 127 of
+them at one per cycle, while D steps once every four cycles, so the
+testbench reaches 116 of 128. At a window of 4 a cover shows E-D at the
+window, but E has never been seen held there with its next flit already
+in (no trace up to depth 45), which agrees with the protocol model's
+invariant that the hold never engages. The hold is kept because the
+overwrite argument above relies on it, and no test exercises it.

@@ -31,7 +31,7 @@ module pal_fl_rx (
   `include "pal_fl_params.vh"
   `include "pal_fl_flit.vh"
 
-  // Full size by default; the proofs shrink the sequence space and the window
+  // Full size unless overridden
   parameter SEQ_W = PAL_FL_SEQ_W;
   parameter SPAN_W = PAL_FL_RX_IDX_W - 1;
   parameter DUP_SPAN = PAL_FL_DUP_SPAN;
@@ -91,8 +91,8 @@ module pal_fl_rx (
   output wire [HELD_W-1:0] fq_held;
   output wire fq_ev_dup;
 
-  // E, D, H and the bitmap of held flits over E to E+SPAN-1. D steps when a
-  // flit's first beat leaves, and the fetch number when its delivery starts.
+  // Sequence state and bitmap. D steps when a flit's first beat leaves, the
+  // fetch number when its delivery starts.
   reg [SEQ_W-1:0] expected;
   reg [SEQ_W-1:0] deliver;
   reg [SEQ_W-1:0] fetch_seq;
@@ -100,10 +100,10 @@ module pal_fl_rx (
   reg [SPAN-1:0] held;
   reg [HELD_W-1:0] held_count;
 
-  // Cycles until the delivery path takes another flit
+  // Delivery spacing
   reg [1:0] slot_wait;
 
-  // Flit stored last cycle, whose first beat is being written now
+  // Flit stored last cycle
   reg stored_s1;
   reg [SEQ_W-1:0] stored_seq_s1;
   reg dup_q;
@@ -144,7 +144,7 @@ module pal_fl_rx (
 
   integer i;
 
-  // Classify a passing flit by its offset from E
+  // Classify by offset from E
   assign rx_data = fd_rx_valid && (fd_rx_type == PAL_FL_TYPE_DATA) && fk_active && !fk_flush;
   assign rx_ctrl = fd_rx_valid && (fd_rx_type == PAL_FL_TYPE_CTRL) && fk_active && !fk_flush;
   assign seq_off = fd_rx_seq - expected;
@@ -156,16 +156,16 @@ module pal_fl_rx (
   assign fresh = rx_data && in_span && !seen;
   assign dup = rx_data && (behind || (in_span && seen));
 
-  // Move E over an in-order flit at once, or over a held flit, while E-D is
-  // below the window
+  // Move E over an in-order flit at once, or over a set bit, while E-D is
+  // below the window. The two never meet, since a set bit at E makes a flit
+  // numbered E a duplicate.
   assign span_used = expected - deliver;
   assign span_full = span_used == SEQ_SPAN;
   assign front = fresh && (seq_off == {SEQ_W{1'b0}}) && !span_full;
   assign step = held[expected[SPAN_W-1:0]] && !span_full && !fk_flush;
   assign advance = front || step;
 
-  // Raise H past a data flit at or beyond it, or to a control flit's number
-  // beyond it; the numbers skipped are newly missing
+  // Raise H and find the newly missing run
   assign raise = (fresh && (seq_off >= high_off))
       || (rx_ctrl && (seq_off <= SEQ_SPAN) && (seq_off > high_off));
   assign high_new = rx_data ? fd_rx_seq + SEQ_ONE : fd_rx_seq;
@@ -173,17 +173,15 @@ module pal_fl_rx (
   assign nak_push = missing && (gap <= NAK_LIMIT);
   assign nak_goback = missing && (gap > NAK_LIMIT);
 
-  // Deliver an in-order flit straight from the decoder when nothing waits,
-  // otherwise start the next stored flit. A flit whose first beat is being
-  // written this cycle is read from the next cycle on.
+  // Bypass or start a stored flit. A flit whose first beat is written in
+  // this cycle is read from the next cycle on, so it never reads stale data.
   assign bypass = front && (deliver == expected) && (slot_wait == 2'd0);
   assign read_start = (fetch_seq != expected) && (slot_wait == 2'd0) && !fk_flush
       && !(stored_s1 && (stored_seq_s1 == fetch_seq));
   assign store = fresh && !bypass;
 
-  // Run the hole timer in ACTIVE while E is missing and a later flit is
-  // held. Its range runs from E to the first held flit, found in the bitmap
-  // above E's bit, or from the bottom when it wraps.
+  // Hole and its run to the first held flit. The search takes the bits
+  // above E's bit first, then all bits for the wrap.
   assign hole = fk_active && !held[expected[SPAN_W-1:0]] && held_found;
 
   always @(*) begin
@@ -243,8 +241,7 @@ module pal_fl_rx (
     end
   end
 
-  // Space deliveries four cycles apart, through a flush as well, so a flit in
-  // delivery always finishes
+  // Keep counting through a flush, so a flit in delivery always finishes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_wait <= 2'd0;
     else if (bypass || read_start) slot_wait <= SLOT_BUSY;

@@ -34,7 +34,7 @@ module pal_fl_rx_buf (
   input wire rst_n;
   input wire fk_flush;
 
-  // Beats from the decoder, with the fate of their flit in the first beat's cycle
+  // Decoder beats and their flit's fate
   input wire fd_beat_valid;
   input wire [BEAT_W-1:0] fd_beat_idx;
   input wire [DATA_W-1:0] fd_beat_data;
@@ -42,11 +42,11 @@ module pal_fl_rx_buf (
   input wire [ROW_W-1:0] store_row;
   input wire bypass;
 
-  // Delivery of a stored flit
+  // Stored flit delivery
   input wire read_start;
   input wire [ROW_W-1:0] read_row;
 
-  // A first beat leaves on the next edge
+  // First beat leaving
   output wire first_out;
 
   // Upper layer
@@ -54,12 +54,12 @@ module pal_fl_rx_buf (
   output wire [DATA_W-1:0] m_axis_tdata;
   output wire m_axis_tlast;
 
-  // Flit whose beats are arriving
+  // Arriving flit
   reg flit_store;
   reg [ROW_W-1:0] flit_row;
   reg flit_late;
 
-  // Arrived beat, and the same beat a cycle later when its write gave way
+  // Arrived beat and its late copy
   reg beat_valid_s1;
   reg [BEAT_W-1:0] beat_idx_s1;
   reg beat_store_s1;
@@ -70,7 +70,7 @@ module pal_fl_rx_buf (
   reg [ROW_W-1:0] beat_row_s2;
   reg [DATA_W-1:0] beat_data_s2;
 
-  // Delivery: the beat fetched this cycle, then the beat whose data is ready
+  // Delivery fetch and output stages
   reg fetch_on;
   reg [BEAT_W-1:0] fetch_beat;
   reg fetch_bypass;
@@ -105,7 +105,7 @@ module pal_fl_rx_buf (
   wire [BEATS*DATA_W-1:0] bank_rdata;
   reg [DATA_W-1:0] read_data;
 
-  // Take the flit's fate from its first beat's cycle
+  // Latch the flit's fate
   assign first_beat = fd_beat_valid && (fd_beat_idx == BEAT_FIRST);
   assign beat_store = first_beat ? store : flit_store;
   assign beat_row   = first_beat ? store_row : flit_row;
@@ -150,7 +150,7 @@ module pal_fl_rx_buf (
     else if (beat_valid_s1 && beat_idx_s1 == BEAT_FIRST) flit_late <= read_start;
   end
 
-  // Hold a beat whose write gave way
+  // Late write stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_write_s2 <= 1'b0;
@@ -167,7 +167,7 @@ module pal_fl_rx_buf (
     if (write_s1 && late_now) beat_data_s2 <= beat_data_s1;
   end
 
-  // Fetch one beat per cycle from the start of a delivery
+  // Fetch one beat per cycle
   assign start = read_start || bypass;
   assign fetch_now = start || fetch_on;
   assign fetch_idx_now = start ? BEAT_FIRST : fetch_beat;
@@ -239,7 +239,7 @@ module pal_fl_rx_buf (
     end
   endgenerate
 
-  // Pick the beat's bank, or the bypassed beat
+  // Output mux
   always @(*) begin
     case (out_idx_s1)
       2'd0: read_data = bank_rdata[0*DATA_W+:DATA_W];

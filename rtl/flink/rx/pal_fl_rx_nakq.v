@@ -49,7 +49,7 @@ module pal_fl_rx_nakq (
   // Encoder
   input wire fe_nak_take;
 
-  // Sequence state and newly missing ranges
+  // Sequence state and new ranges
   input wire [SEQ_W-1:0] expected;
   input wire [SEQ_W-1:0] high;
   input wire advance;
@@ -67,7 +67,7 @@ module pal_fl_rx_nakq (
   output wire [SEQ_W-1:0] fq_nak_first;
   output wire [CNT_W-1:0] fq_nak_cnt;
 
-  // Queue of ranges, each kept as first and one-past-last number
+  // Ranges as first and end
   reg [DEPTH*SEQ_W-1:0] q_first;
   reg [DEPTH*SEQ_W-1:0] q_end;
   reg [DEPTH-1:0] q_live;
@@ -118,11 +118,11 @@ module pal_fl_rx_nakq (
 
   integer k;
 
-  // Take what the encoder bound
+  // Encoder takes
   assign take_entry = fe_nak_take && nak_valid_q && nak_queued_q;
   assign take_goback = fe_nak_take && nak_valid_q && !nak_queued_q;
 
-  // Look at the entry that heads the queue after the take
+  // Head after the take
   assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
   assign cand_idx = q_rd + {{(QUEUE_W - 1) {1'b0}}, take_entry};
 
@@ -139,7 +139,7 @@ module pal_fl_rx_nakq (
     end
   end
 
-  // Trim it against E, or drop it once E has passed its last number
+  // Trim against E or drop
   assign cand_dead = !cand_live || (expected == cand_end);
   assign cand_behind = expected - cand_first;
   assign cand_span = cand_end - cand_first;
@@ -150,9 +150,8 @@ module pal_fl_rx_nakq (
   assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
   assign kept = q_count - pops;
 
-  // Queue a new range, or the hole timer's range when no new range needs the
-  // cycle. The timer's range runs from E to the first held flit, and it is
-  // given up when that hole has closed.
+  // Queue a new range, or the hole timer's range in a cycle without one. The
+  // timer's range is given up if its hole has closed meanwhile.
   assign retry_push = retry_due && hole && !push;
   assign retry_long = retry_push && ((hole_end - expected) > NAK_LIMIT);
   assign any_push = push || (retry_push && !retry_long);
@@ -160,8 +159,7 @@ module pal_fl_rx_nakq (
   assign enq_end = push ? push_end : hole_end;
   assign overflow = any_push && (kept == COUNT_FULL);
 
-  // Fall back to a go-back, which covers every range queued or found until
-  // it is sent. An armed go-back is dropped unsent once E has reached H.
+  // Go-back fallback. An armed go-back is dropped unsent once E reaches H.
   assign clear = fk_flush || fk_linkup;
   assign goback_set = goback || retry_long || overflow;
   assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
@@ -204,8 +202,7 @@ module pal_fl_rx_nakq (
     end
   end
 
-  // Run the hole timer while E is missing behind a held flit and does not move.
-  // A bound of 0 expires in every running cycle, like 1.
+  // Hole timer. A bound of 0 expires in every running cycle, like 1.
   assign timer_run = hole && !advance && !clear;
   assign timer_inc = {1'b0, hole_timer} + 1'b1;
   assign timer_hit = timer_run && (timer_inc >= {1'b0, fk_nak_retry});
@@ -220,7 +217,7 @@ module pal_fl_rx_nakq (
     end
   end
 
-  // Present the go-back, or the trimmed head range, with the ack of the same E
+  // Present NAK and ack from one E
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nak_valid_q  <= 1'b0;

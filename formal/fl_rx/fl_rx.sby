@@ -1,0 +1,48 @@
+# Receive sequencer proofs at 4-bit sequence numbers
+#
+# control: E never passes a missing number, E-D stays within the window and
+# every presented NAK lies above the ack it travels with. Window of 4, NAK
+# queue of 2, ranges of up to 2. Unbounded, closed by PDR.
+#
+# order: delivered flits come in order, each once, with the beats they
+# arrived with. ownership: no write lands on a live buffer entry. Both are
+# bounded proofs at a window of 2 (a buffer of 4 rows, reused within the
+# depth): order to depth 28 and ownership to depth 22, where BMC took about
+# two minutes each. PDR did not close them in twenty minutes.
+
+[tasks]
+control
+order
+ownership
+
+[options]
+control: mode prove
+order: mode bmc
+order: depth 28
+ownership: mode bmc
+ownership: depth 22
+
+[engines]
+control: abc pdr
+order: abc bmc3
+ownership: abc bmc3
+
+[script]
+control: read_slang -I . -D PROVE_CONTROL pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
+order: read_slang -I . -D PROVE_ORDER -D FV_WINDOW2 pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
+ownership: read_slang -I . -D PROVE_OWNERSHIP -D FV_WINDOW2 pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
+prep -top pal_fl_rx_fv
+flatten
+techmap t:$shiftx t:$shift
+opt -fast
+setundef -anyseq
+
+[files]
+rtl/flink/include/pal_fl_params.vh
+rtl/flink/include/pal_fl_flit.vh
+rtl/common/pal_ram_sp.v
+rtl/common/pal_ffs.v
+rtl/flink/rx/pal_fl_rx_buf.v
+rtl/flink/rx/pal_fl_rx_nakq.v
+rtl/flink/rx/pal_fl_rx.v
+formal/fl_rx/pal_fl_rx_fv.sv
