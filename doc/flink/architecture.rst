@@ -575,15 +575,56 @@ NAK_FIRST = E and NAK_CNT = 0. While it is armed, new ranges are not
 queued. An armed go-back that has not been taken when E reaches H is
 disarmed and never presented again.
 
-The hole timer runs in ACTIVE while E is missing and a later flit is held,
-and restarts when E moves, when it fires and outside ACTIVE. When it
-fires, it queues the run from E up to the first held flit, under the same
-rules as a missing run. The first held flit is found with two
-``pal_ffs`` trees over the bitmap, one over the bits above E's bit and one
-over all of them for the wrap. The range is taken in the cycle after the
-fire, or one cycle later when a missing run is pushed in that cycle, and
-it is given up if E has moved or the hole has closed by then. Because
-fires are NAK_RETRY cycles apart, a range never waits longer.
+The hole timer runs in ACTIVE while E is missing and below H, and
+restarts when E moves, when it fires and outside ACTIVE. When it fires, it
+queues the run from E up to the first held flit, or up to H when no flit
+is held, under the same rules as a missing run, so a run longer than 15
+arms a go-back. The first held flit is found with two ``pal_ffs`` trees
+over the bitmap, one over the bits above E's bit and one over all of them
+for the wrap. The timer's range goes only into an empty queue with no
+go-back armed, in the cycle after the fire, or one cycle later when a
+missing run is pushed in that cycle. It is given up when the queue holds
+a range, or when E has moved or the hole has closed by then.
+
+Protocol model findings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive pipeline model (``model/fl_rx_pipe.m``) and its findings
+reached this unit after the first RTL. The unit follows them as below.
+Where the unit's pipeline differs from the model's, the difference is a
+decision of this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Finding
+     - In this unit
+   * - M3
+     - An armed go-back is dropped unsent once E reaches H, and it names E
+       as its first number.
+   * - M4
+     - The hole timer runs while E is missing below H, whether or not a
+       later flit is held, and its range ends at the first held flit or
+       at H. The interface specification still gives the earlier rule (a
+       later flit must be held), and this unit follows the model.
+   * - P1
+     - An in-order flit moves E in its classification cycle and never sets
+       its bit, so D never passes E.
+   * - P2
+     - The model lets a delivery start slip a cycle behind an arriving
+       flit. This unit keeps the delivery and moves the flit's writes a
+       cycle later instead (Buffer schedule), so neither side waits. Its
+       writes start a cycle after ``fd_rx_valid``, so the cycle in which
+       they can meet a read is V+1, not V.
+   * - P3
+     - The bypass is taken only when the last delivery started four or
+       more cycles before.
+   * - Decisions
+     - The hole timer queues only into an empty queue. A take pops before
+       the pushes of its cycle. One dead head is dropped a cycle. A
+       bypassed flit is not written to the buffer. A go-back carries
+       NAK_CNT = 0, as the specification says, where the model uses 1.
 
 Verification of the sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -180,9 +180,10 @@ module pal_fl_rx (
       && !(stored_s1 && (stored_seq_s1 == fetch_seq));
   assign store = fresh && !bypass;
 
-  // Hole and its run to the first held flit. The search takes the bits
-  // above E's bit first, then all bits for the wrap.
-  assign hole = fk_active && !held[expected[SPAN_W-1:0]] && held_found;
+  // Hole below H, and its run to the first held flit, or to H when none is
+  // held. The search takes the bits above E's bit first, then all bits for
+  // the wrap.
+  assign hole = fk_active && !held[expected[SPAN_W-1:0]] && (high != expected);
 
   always @(*) begin
     for (i = 0; i < SPAN; i = i + 1) begin
@@ -210,7 +211,7 @@ module pal_fl_rx (
 
   assign next_held = above_found ? above_index : held_index;
   assign hole_run  = next_held - expected[SPAN_W-1:0];
-  assign hole_end  = expected + {{(SEQ_W - SPAN_W) {1'b0}}, hole_run};
+  assign hole_end  = held_found ? expected + {{(SEQ_W - SPAN_W) {1'b0}}, hole_run} : high;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

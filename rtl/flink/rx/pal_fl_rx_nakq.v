@@ -151,8 +151,9 @@ module pal_fl_rx_nakq (
   assign kept = q_count - pops;
 
   // Queue a new range, or the hole timer's range in a cycle without one. The
-  // timer's range is given up if its hole has closed meanwhile.
-  assign retry_push = retry_due && hole && !push;
+  // timer's range goes only into an empty queue, and it is given up if its
+  // hole has closed meanwhile.
+  assign retry_push = retry_due && hole && !push && !goback_due && (kept == {(QUEUE_W + 1) {1'b0}});
   assign retry_long = retry_push && ((hole_end - expected) > NAK_LIMIT);
   assign any_push = push || (retry_push && !retry_long);
   assign enq_first = push ? push_first : expected;
@@ -213,7 +214,7 @@ module pal_fl_rx_nakq (
       retry_due  <= 1'b0;
     end else begin
       hole_timer <= (timer_run && !timer_hit) ? timer_inc[TIMER_W-1:0] : {TIMER_W{1'b0}};
-      retry_due  <= !clear && (timer_hit || (retry_due && hole && !advance && !retry_push));
+      retry_due  <= !clear && (timer_hit || (retry_due && hole && !advance && push));
     end
   end
 

@@ -374,28 +374,28 @@ module tb;
   endtask
 
   // Hole timer of the rules, on the E seen at the port: it runs in ACTIVE
-  // while H is ahead of E and restarts when E moves or it fires
+  // while E is missing below H, and restarts when E moves or it fires
   task automatic model_hole_timer(input int e_abs, input bit active_then);
     int next_held;
     bit hole;
-    next_held = -1;
-    for (int n = e_abs + 1; n < e_abs + WINDOW; n++) begin
+    next_held = m_high;
+    for (int n = e_abs + 1; n < m_high; n++) begin
       if (m_recv.exists(n)) begin
         next_held = n;
         break;
       end
     end
-    hole = active_then && !m_recv.exists(e_abs) && next_held >= 0;
+    hole = active_then && !m_recv.exists(e_abs) && e_abs < m_high;
     if (!hole || e_abs != m_prev_e) m_hole_run = 0;
     else begin
       m_hole_run++;
       if (m_hole_run >= fk_nak_retry) begin
         m_hole_run = 0;
         m_retry_ok[e_abs] = next_held - e_abs;
-        if (!m_armed) begin
-          if (m_queue.size() >= QDEPTH || next_held - e_abs > NAK_MAX) m_goback_maybe = 1;
+        if (!m_armed && m_queue.size() == 0) begin
+          if (next_held - e_abs > NAK_MAX) m_goback_maybe = 1;
           else m_queue.push_back('{first: e_abs, cnt: next_held - e_abs, retry: 1});
-        end
+        end else if (next_held - e_abs > NAK_MAX) m_goback_maybe = 1;
       end
     end
     m_prev_e = e_abs;
@@ -943,6 +943,29 @@ module tb;
       end
       if (shown_cycle.size() < 3) fail("fewer than two hole timer retries presented");
     end
+    fk_nak_retry = 16'd400;
+
+    // Lost last flits and a lost NAK, with nothing held behind the hole
+    $display("%s: hole timer with no flit held behind the hole", NAME);
+    fk_nak_retry = 16'd120;
+    t0 = n_timer_rewind;
+    base = s_next;
+    scripted_start(base + 6);
+    lose_first[base+4] = 1;
+    lose_first[base+5] = 1;
+    s_refresh = 30;
+    p_rloss = 1000;
+    run(FWD_DELAY + 6 * 4 + 60);
+    p_rloss = 0;
+    drain(3000);
+    s_refresh = 64;
+    if (bound.size() < 2)
+      fail($sformatf("lost NAK: %0d NAKs bound, at least 2 expected", bound.size()));
+    foreach (bound[i]) begin
+      if (bound[i].kind != K_SEL || bound[i].first != base + 4 || bound[i].cnt != 2)
+        fail($sformatf("lost NAK: NAK %0d is %0d+%0d", i, bound[i].first, bound[i].cnt));
+    end
+    if (n_timer_rewind != t0) fail("lost NAK recovered by the sender's replay timer");
     fk_nak_retry = 16'd400;
 
     // Link-up empties the NAK queue and keeps the receive state
