@@ -10,6 +10,8 @@ FL_TESTS := rx rx_small
 
 # Fixed seeds, overridable per test as FL_SEEDS_<name>
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
+FL_SEEDS_rx ?= 1 2 3 4 5 6 7 8
+FL_SEEDS_rx_small ?= 1 2 3 4 5 6 7 8
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s)))
 

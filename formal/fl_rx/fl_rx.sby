@@ -8,12 +8,18 @@
 # arrived with. ownership: no write lands on a live buffer entry. Both are
 # bounded proofs at a window of 2 (a buffer of 4 rows, reused within the
 # depth): order to depth 28 and ownership to depth 22, where BMC took about
-# two minutes each. PDR did not close them in twenty minutes.
+# one and a half minutes each. PDR was tried on both at a window of 4 and
+# had closed neither, ownership after 9 minutes and order after 25.
+#
+# span: a cover that E-D reaches the window of 4. A cover of E held there
+# with its next flit already in (-D COVER_HOLD, smtbmc) found no trace to
+# depth 53 in a run by hand, as the receive pipeline model predicts.
 
 [tasks]
 control
 order
 ownership
+span
 
 [options]
 control: mode prove
@@ -21,16 +27,20 @@ order: mode bmc
 order: depth 28
 ownership: mode bmc
 ownership: depth 22
+span: mode cover
+span: depth 30
 
 [engines]
 control: abc pdr
 order: abc bmc3
 ownership: abc bmc3
+span: smtbmc yices
 
 [script]
 control: read_slang -I . -D PROVE_CONTROL pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
 order: read_slang -I . -D PROVE_ORDER -D FV_WINDOW2 pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
 ownership: read_slang -I . -D PROVE_OWNERSHIP -D FV_WINDOW2 pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
+span: read_slang -I . -D COVER_SPAN pal_ram_sp.v pal_ffs.v pal_fl_rx_buf.v pal_fl_rx_nakq.v pal_fl_rx.v pal_fl_rx_fv.sv --top pal_fl_rx_fv
 prep -top pal_fl_rx_fv
 flatten
 techmap t:$shiftx t:$shift

@@ -286,13 +286,16 @@ module pal_fl_rx_fv (
   assert property (@(posedge clk) !checking || write_ok);
 `endif
 
-`ifdef COVER_HOLD
-  // E held at the window with its next flit already in
-  c_hold :
-  cover property (@(posedge clk) checking && u_dut.span_full && u_dut.held[fq_expected[SPAN_W-1:0]]);
-
+`ifdef COVER_SPAN
   c_full :
   cover property (@(posedge clk) checking && u_dut.span_full);
+`endif
+
+  // E held at the window with its next flit already in. Run by hand with
+  // COVER_HOLD, it found no trace; see the sby file.
+`ifdef COVER_HOLD
+  c_hold :
+  cover property (@(posedge clk) checking && u_dut.span_full && u_dut.held[fq_expected[SPAN_W-1:0]]);
 `endif
 
 `ifdef PROVE_CONTROL

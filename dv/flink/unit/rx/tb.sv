@@ -1029,7 +1029,7 @@ module tb;
 
     // Flushes in the middle of traffic
     $display("%s: flushes in the middle of traffic", NAME);
-    repeat (16) begin
+    for (int k = 0; k < 64 && (k < 16 || n_flush_mid == 0 || n_cancel == 0); k++) begin
       knobs(20, 0, 100, 1000, 40);
       s_limit = s_next + 64;
       run($urandom_range(120, 30));
