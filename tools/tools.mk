@@ -24,3 +24,7 @@ tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) --version; $(EQC) --v
 # Extra simulator options of one test, as sim_flags_<test>: the bridges of
 # random_init start from a random register and memory state
 sim_flags_random_init := --two-state=random:7 --two-state-module pal_bridge
+
+# The receive sequencer's unit tests start from a random register and memory state
+sim_flags_rx := --two-state=random:7 --two-state-module pal_fl_rx
+sim_flags_rx_small := --two-state=random:7 --two-state-module pal_fl_rx
