@@ -503,9 +503,11 @@ and lets the bypass decide in cycle V.
      - A bypassed flit's beats 0 to 3 are on ``m_axis``.
 
 The bypass is taken by an in-order flit when D equals E and the last
-delivery started at least four cycles earlier. With the decoder's five
-cycles, the first delivered beat comes seven cycles after the last PHY
-beat, against a target of 12.
+delivery started at least four cycles earlier. Its first beat leaves two
+cycles after ``fd_rx_valid``, as ``make flunit-rx`` measures on every such
+flit. With the decoder's five cycles, the first delivered beat comes seven
+cycles after the last PHY beat, against a target of 12. The full path
+through the decoder has not been measured here.
 
 Buffer schedule
 ~~~~~~~~~~~~~~~
@@ -589,10 +591,10 @@ a range, or when E has moved or the hole has closed by then.
 Protocol model findings
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The receive pipeline model (``model/fl_rx_pipe.m``) and its findings
-reached this unit after the first RTL. The unit follows them as below.
-Where the unit's pipeline differs from the model's, the difference is a
-decision of this design.
+The findings of the flit link protocol models (Findings, and Decisions in
+the models) reached this unit after its first RTL. The unit follows them
+as below. Where its pipeline differs from the receive pipeline model's,
+the difference is a decision of this design.
 
 .. list-table::
    :header-rows: 1
@@ -635,9 +637,10 @@ both directions, and takes NAKs through a model encoder at random
 boundaries. It checks every delivered flit against a model of the receive
 rules of the interface specification, and it measures the bypass latency.
 ``make flunit-rx_small`` runs the same testbench at 6-bit sequence numbers
-and a window of 8. The bound checker ``dv/flink/checkers/pal_fl_rx_chk.sv``
-carries the properties of the proofs as concurrent assertions, and both
-testbenches run with it.
+and a window of 8. Each runs on eight fixed seeds, and under ``make test``
+and ``make flink-test`` from a random register and memory state. The bound checker
+``dv/flink/checkers/pal_fl_rx_chk.sv`` carries the properties of the proofs
+as concurrent assertions, and both testbenches run with it.
 
 The proofs in ``formal/fl_rx`` (``make formal``) run the unit at 4-bit
 sequence numbers.
@@ -661,12 +664,15 @@ sequence numbers.
      - No buffer write lands on an entry that is held, waiting for
        delivery or being read.
      - Bounded, depth 22, window 2
+   * - ``span``
+     - E-D reaches the window.
+     - Cover, reached at step 19, window 4
 
 With flits at most one in four cycles, E-D stays below the window at full
 size. E gains on D only while it steps over held flits, at most 127 of
 them at one per cycle, while D steps once every four cycles, so the
-testbench reaches 116 of 128. At a window of 4 a cover shows E-D at the
-window, but E has never been seen held there with its next flit already
-in (no trace up to depth 45), which agrees with the protocol model's
-invariant that the hold never engages. The hold is kept because the
+testbench reaches 116 of 128. At a window of 4 the ``span`` cover reaches
+E-D at the window, but a cover of E held there with its next flit already
+in found no trace through step 58, which agrees with the protocol
+model's invariant that the hold never engages. The hold is kept because the
 overwrite argument above relies on it, and no test exercises it.

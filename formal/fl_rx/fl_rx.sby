@@ -9,11 +9,14 @@
 # bounded proofs at a window of 2 (a buffer of 4 rows, reused within the
 # depth): order to depth 28 and ownership to depth 22, where BMC took about
 # one and a half minutes each. PDR was tried on both at a window of 4 and
-# had closed neither, ownership after 9 minutes and order after 25.
+# had closed neither when stopped, ownership after 8 minutes and order
+# after 24.
 #
 # span: a cover that E-D reaches the window of 4. A cover of E held there
-# with its next flit already in (-D COVER_HOLD, smtbmc) found no trace to
-# depth 53 in a run by hand, as the receive pipeline model predicts.
+# with its next flit already in (-D COVER_HOLD, smtbmc with yices) found no
+# trace through step 58 in a run by hand stopped after 25 minutes, as the
+# receive pipeline model predicts. That run predates the hole timer's last
+# change, which touches neither E, D nor the bitmap.
 
 [tasks]
 control

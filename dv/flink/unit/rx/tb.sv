@@ -182,7 +182,6 @@ module tb;
   longint e_boundary;
   bit enc_on;
   nak_t bound[$];
-  longint bound_cycle[$];
   longint shown_cycle[$];
   bit nak_was_valid;
 
@@ -200,7 +199,7 @@ module tb;
 
   // Checks that wait for their cycle
   longint latency_due[$];
-  int latency_max, latency_n, latency_bad;
+  int latency_bad;
 
   // Coverage
   int n_data, n_ctrl, n_fresh, n_dup, n_deliv, n_bypass_checked, n_sel, n_goback, n_retry;
@@ -520,7 +519,6 @@ module tb;
       b.first = int'(fq_nak_first);
       b.cnt = int'(fq_nak_cnt);
       check_bound(fq_nak_kind, int'(fq_ack), int'(fq_nak_first), int'(fq_nak_cnt));
-      bound_cycle.push_back(cycle);
     end
     b.due = cycle + REV_DELAY;
     if (chance(p_rloss)) return;
@@ -792,14 +790,13 @@ module tb;
 
   task automatic scripted_start(input int base);
     bound.delete();
-    bound_cycle.delete();
     shown_cycle.delete();
     s_limit = base;
   endtask
 
   initial begin
     nak_t want[$];
-    int base, t0, t1;
+    int base, t0;
     errors  = 0;
     cycle   = 0;
     session = 0;
@@ -815,7 +812,7 @@ module tb;
     req_flush = 0;
     req_linkup = 0;
     active_req = 1;
-    latency_max = 0;
+    latency_bad = 0;
     knobs(0, 0, 0, 1000, 64);
     fk_nak_retry = 16'd400;
 
@@ -830,8 +827,8 @@ module tb;
     s_limit = s_next + 4 * WINDOW;
     run(4 * WINDOW * 4 + 100);
     drain(2000);
-    $display("%s: %0d in-order flits delivered two cycles after fd_rx_valid", NAME,
-             n_bypass_checked);
+    $display("%s: %0d in-order flits delivered two cycles after fd_rx_valid, %0d later", NAME,
+             n_bypass_checked, latency_bad);
     if (n_bypass_checked < 2 * WINDOW) fail("too few bypass deliveries checked");
     $display("%s: receive latency %0d + %0d = %0d cycles from the last PHY beat, target %0d", NAME,
              DECODER_LAT, BYPASS_LAT, DECODER_LAT + BYPASS_LAT, LATENCY_TARGET);
@@ -920,11 +917,9 @@ module tb;
     scripted_start(base + 8);
     lose_first[base+3] = 1;
     p_rloss = 1000;
-    t0 = int'(cycle);
     run(FWD_DELAY + 8 * 4 + 2 * 120 + 10);
     p_rloss = 0;
     drain(3000);
-    t1 = int'(cycle);
     want.delete();
     for (int i = 0; i < 3; i++) want.push_back('{kind: K_SEL, first: base + 3, cnt: 1});
     if (bound.size() < 3)
