@@ -7,10 +7,10 @@
 # order: delivered flits come in order, each once, with the beats they
 # arrived with. ownership: no write lands on a live buffer entry. Both are
 # bounded proofs at a window of 2 (a buffer of 4 rows, reused within the
-# depth): order to depth 28 and ownership to depth 22, where BMC took about
-# one and a half minutes each. PDR was tried on both at a window of 4 and
-# had closed neither when stopped, ownership after 8 minutes and order
-# after 24.
+# depth): order to depth 28 and ownership to depth 22, which BMC reached in
+# 15 to 90 seconds each on the shared machine. PDR was tried on both at a
+# window of 4 and had closed neither when stopped, ownership after 8
+# minutes and order after 24.
 #
 # span: a cover that E-D reaches the window of 4. A cover of E held there
 # with its next flit already in (-D COVER_HOLD, smtbmc with yices) found no
