@@ -662,10 +662,8 @@ Delivery
 The flits from D to E - 1 are delivered in order, as four beats on
 consecutive cycles, and D steps past each flit when its first beat leaves.
 Delivery goes on in every link state, and only a flush or a reset stops
-it. A delivery from the receive buffer does not start in a cycle in which
-a flit passes the decoder (``fd_rx_valid``), because its four reads would
-meet that flit's four writes bank by bank. It starts a cycle later, and a
-flit already in delivery never waits.
+it. A flit in delivery never waits, and neither does a flit arriving
+from the PHY, whatever their timing on the receive buffer's banks.
 
 An in-order flit bypasses the receive buffer when it finds D equal to E
 and no flit in delivery, that is, when the last delivery or bypass started
