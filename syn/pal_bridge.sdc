@@ -4,6 +4,10 @@
 set clock_period 2500
 set io_delay_max [expr {0.2 * $clock_period}]
 set io_delay_min 50
+# An input's minimum includes the insertion delay of the clock tree in front
+# of the launching flop in the neighbouring unit, which a unit laid out
+# alone does not see (about 170 ps at the fast corner)
+set input_delay_min 200
 set port_load 4.0
 
 # Core clock, shared with the PHY parallel interface
@@ -22,7 +26,7 @@ set data_outputs [all_outputs]
 
 # Budget a fifth of the period outside the block on each side
 set_input_delay -clock clk -max $io_delay_max $data_inputs
-set_input_delay -clock clk -min $io_delay_min $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
 set_output_delay -clock clk -max $io_delay_max $data_outputs
 set_output_delay -clock clk -min $io_delay_min $data_outputs
 
