@@ -1,0 +1,81 @@
+Flit link mutants
+=================
+
+The table ``dv/flink/mutants.tsv`` lists 30 one-line RTL faults in the
+flit link's six units. They are deliberate test bugs: each is applied to a
+copy of the tree under ``build/mutants/``, never to the design itself, and
+the unit test named in its row must then fail. ``make flink-mutants`` runs
+every row in parallel and prints one line per mutant and a final count,
+and ``make mutants`` runs it after the bridge's table.
+
+How rows are drawn
+------------------
+
+The rows are drawn by the bridge's script, ``scripts/mutants.py --block
+flink draw``, with the same fixed operators and the same rules (see the
+bridge's Mutants document). Each unit's share of five rows was drawn when
+its own unit test first passed, and was committed before it was run. The
+shares alternate between two control and three data rows and three control
+and two data rows, so the table holds 15 of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 20 50
+
+   * - Rows
+     - Unit
+     - Test
+     - Kinds
+   * - 1 to 5
+     - encoder
+     - ``flunit-enc``
+     - 2 control, 3 data
+   * - 6 to 10
+     - decoder
+     - ``flunit-dec``
+     - 3 control, 2 data
+   * - 11 to 15
+     - link control
+     - ``flunit-lnk``
+     - 3 control, 2 data
+   * - 16 to 20
+     - transmit interface
+     - ``flunit-tx``
+     - 2 control, 3 data
+   * - 21 to 25
+     - replay controller
+     - ``flunit-rpl``
+     - 3 control, 2 data
+   * - 26 to 30
+     - receive sequencer
+     - ``flunit-rx``
+     - 2 control, 3 data
+
+Rows after the first run
+------------------------
+
+In the first run of each share, 28 rows were killed and two survived.
+Both were in the encoder's control-flit timers, and both gave a new test
+section in ``flunit-enc`` rather than a waiver.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Outcome
+   * - 1
+     - The idle count that times REFRESH was no longer restarted by a
+       flush while the link stayed ACTIVE. The specification did not say
+       whether a flush restarts that count. It now says that it does, and
+       the encoder test checks the control flit after a flush at seven
+       points of the interval. Killed.
+   * - 3
+     - The encoder kept an ack or NAK pending only while it was still
+       presented. A NAK that the receive sequencer withdrew before it was
+       sent then made no control flit due, against the specification's
+       rule that counts ACK_BOUND from the first cycle anything was
+       pending. The encoder test now withdraws a NAK after 1 to 29 cycles
+       and checks the control flit. Killed.
+
+No row is waived or proved equivalent.
