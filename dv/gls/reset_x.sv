@@ -56,44 +56,47 @@ module reset_x;
   wire pslverr[SIDES];
   wire irq[SIDES];
 
-  for (genvar s = 0; s < SIDES; s++) begin : side
-    pal_bridge u_bridge (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .s_axis_tvalid    (s_tvalid[s]),
-        .s_axis_tready    (s_tready[s]),
-        .s_axis_tdata     (s_tdata[s]),
-        .s_axis_tid       (s_tid[s]),
-        .s_axis_tlast     (s_tlast[s]),
-        .die_credit_valid (die_cv[s]),
-        .die_credit_class (die_cc[s]),
-        .m_axis_tvalid    (m_tvalid[s]),
-        .m_axis_tready    (m_tready[s]),
-        .m_axis_tdata     (m_tdata[s]),
-        .m_axis_tid       (m_tid[s]),
-        .m_axis_tlast     (m_tlast[s]),
-        .m_axis_tuser     (m_tuser[s]),
-        .m_xoff           (m_xoff[s]),
-        .phy_tx_valid     (tx_valid[s]),
-        .phy_tx_flit_start(tx_start[s]),
-        .phy_tx_data      (tx_data[s]),
-        .phy_rx_valid     (rx_valid[s]),
-        .phy_rx_flit_start(rx_start[s]),
-        .phy_rx_data      (rx_data[s]),
-        .phy_link_up      (link_up[s]),
-        .phy_retrain_req  (retrain_req[s]),
-        .phy_retrain_ack  (retrain_ack[s]),
-        .psel             (psel[s]),
-        .penable          (penable[s]),
-        .pwrite           (pwrite[s]),
-        .paddr            (paddr[s]),
-        .pwdata           (pwdata[s]),
-        .prdata           (prdata[s]),
-        .pready           (pready[s]),
-        .pslverr          (pslverr[s]),
-        .irq              (irq[s])
-    );
-  end
+  // Both bridges leave reset together
+  wire reset_pair[SIDES];
+  assign reset_pair[0] = rst_n;
+  assign reset_pair[1] = rst_n;
+
+  pal_bridge_pair u_pair (
+      .clk              (clk),
+      .rst_n            (reset_pair),
+      .s_axis_tvalid    (s_tvalid),
+      .s_axis_tready    (s_tready),
+      .s_axis_tdata     (s_tdata),
+      .s_axis_tid       (s_tid),
+      .s_axis_tlast     (s_tlast),
+      .die_credit_valid (die_cv),
+      .die_credit_class (die_cc),
+      .m_axis_tvalid    (m_tvalid),
+      .m_axis_tready    (m_tready),
+      .m_axis_tdata     (m_tdata),
+      .m_axis_tid       (m_tid),
+      .m_axis_tlast     (m_tlast),
+      .m_axis_tuser     (m_tuser),
+      .m_xoff           (m_xoff),
+      .phy_tx_valid     (tx_valid),
+      .phy_tx_flit_start(tx_start),
+      .phy_tx_data      (tx_data),
+      .phy_rx_valid     (rx_valid),
+      .phy_rx_flit_start(rx_start),
+      .phy_rx_data      (rx_data),
+      .phy_link_up      (link_up),
+      .phy_retrain_req  (retrain_req),
+      .phy_retrain_ack  (retrain_ack),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq)
+  );
 
   // Probe a flop cell and a macro model with their clocks held low. Both
   // must read X, which shows that this run starts every state unknown.

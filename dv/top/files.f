@@ -16,4 +16,5 @@ dv/checkers/pal_rxchk_chk.sv
 dv/checkers/pal_skid_chk.sv
 dv/model/pal_link_pkg.sv
 dv/top/pal_top_pkg.sv
+dv/top/pal_bridge_pair.sv
 dv/top/tb.sv
