@@ -1,0 +1,102 @@
+// Bench constants and enumerations
+
+localparam int SIDES = 2;
+localparam int CHAN_DELAY = 16;
+localparam int XOFF_BEATS_MAX = 3;
+localparam int COAL_LATENCY_MAX = 12;
+localparam int ROUND_TRIP = 2 * (CHAN_DELAY + PAL_FLIT_BEATS);
+localparam int HANDSHAKE_MAX = 8 * PAL_INIT_PERIOD;
+localparam int FLUSH_MARGIN_CELLS = 16;
+localparam int WATCHDOG_CYCLES = 400000;
+
+// Flits the channel may pick for damage
+typedef enum int {
+  PICK_NONE,
+  PICK_ANY,
+  PICK_NORMAL,
+  PICK_DATA,
+  PICK_NAK,
+  PICK_CREDIT,
+  PICK_MIDCELL,
+  PICK_SEQ_RANGE,
+  PICK_EOP_ROOM,
+  PICK_INIT_ACK
+} pick_e;
+
+// Channel damage
+typedef enum int {
+  ERR_FLIP,
+  ERR_BURST,
+  ERR_DROP,
+  ERR_TYPE,
+  ERR_ACK,
+  ERR_CREDIT,
+  ERR_CLASS,
+  ERR_EOP
+} err_kind_e;
+
+// XOFF at a die sink
+typedef enum int {
+  XOFF_HOLD,
+  XOFF_TOGGLE
+} xoff_mode_e;
+
+// Cover points, one bin each
+typedef enum int {
+  CP_SEQ_WRAP,
+  CP_CRC_ERR,
+  CP_HDR_TYPE,
+  CP_HDR_ACK,
+  CP_HDR_CREDIT,
+  CP_HDR_CLASS,
+  CP_HDR_EOP,
+  CP_DUP,
+  CP_SEQ_AHEAD,
+  CP_REWIND,
+  CP_REWIND_AT_WRAP,
+  CP_TIMER_REPLAY,
+  CP_NAK_LOST,
+  CP_RETRAIN,
+  CP_RETRAIN_IN_REPLAY,
+  CP_LINK_LOSS,
+  CP_CREDIT_ONLY_LOST,
+  CP_CREDIT_STARVED,
+  CP_BE_FLOOD_AT_MIN,
+  CP_BE_DROP,
+  CP_MIN_RAISED,
+  CP_WINDOW_FULL,
+  CP_WINDOW_CLAMP,
+  CP_XOFF_MID_CELL,
+  CP_XOFF_BACKPRESSURE,
+  CP_ABORT_BEAT,
+  CP_PEER_FLUSH,
+  CP_INIT_OVERLAP,
+  CP_RESET_FIRST_CYCLE,
+  CP_ONE_WAY_RETRAINS,
+  CP_DUP_OTHER_CLASS,
+  CP_OVERSIZE,
+  CP_CREDIT_ERR,
+  CP_CREDIT_ERR_HELD,
+  CP_LOST_CELLS,
+  CP_LOST_OPEN_PACKET,
+  CP_FAILED_COUNT,
+  CP_FAILED_TIMEOUT,
+  CP_FAILED_IRQ,
+  CP_FAILED_REINIT,
+  CP_HDR_ALLOC,
+  CP_REG_FIRST_WRITE,
+  CP_COUNTER_CLEAR_BUSY,
+  CP_RANDOM_INIT,
+  CP_BRINGUP_LINK_DROP,
+  CP_RESET_PEER_INIT,
+  CP_HOLD_ECHO,
+  CP_REINIT_AFTER_RESET,
+  CP_DUP_ACK,
+  CP_ACK_IN_REPLAY,
+  CP_ACK_PASSES_REPLAY,
+  CP_COUNT
+} cover_e;
+
+typedef cover_e cover_list_t[$];
+
+typedef class pal_env;

@@ -1,0 +1,341 @@
+// Link state tests: retrain, reset, re-init, link loss and FAILED
+
+// Software retrain in mid-traffic
+class pal_test_retrain extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_RETRAIN};
+  endfunction
+
+  virtual task body();
+    int value;
+    load(0, 100, 6);
+    load(1, 100, 6);
+    cycles(3000);
+    retrain_by_software(0, 2000);
+    cycles(3000);
+    env.apb[0].read_counter(PAL_CNT_RETRAIN, value);
+    if (value != 1) fail($sformatf("A RETRAIN counter %0d, expected 1", value));
+    drain();
+  endtask
+endclass
+
+// One bridge reset in mid-traffic, ports used in the first cycle after it
+class pal_test_reset extends pal_test_base;
+  int side;
+
+  function new(string name, pal_env env, int side);
+    super.new(name, env);
+    this.side = side;
+    need = '{CP_PEER_FLUSH, CP_RESET_FIRST_CYCLE};
+  endfunction
+
+  virtual task body();
+    bit [31:0] value;
+    load(0, 60, 6);
+    load(1, 60, 6);
+    cycles(3000);
+    reset_with_access(side, 20);
+    progress("waiting for the link to return");
+    wait_both_active();
+    env.apb[1-side].read(PAL_REG_IRQ_STATUS, value);
+    if (!value[PAL_IRQ_PEER_INIT_BIT])
+      fail($sformatf("%s shows no peer INIT interrupt after %s was reset", env.side_name[1-side],
+                     env.side_name[side]));
+    cycles(3000);
+    drain();
+  endtask
+endclass
+
+// A retrain and a link loss that hit a replay
+class pal_test_retrain_mid_replay extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_RETRAIN_IN_REPLAY, CP_REWIND};
+  endfunction
+
+  virtual task body();
+    load(0, 100, 6);
+    load(1, 50, 6);
+    cycles(2000);
+    for (int k = 0; k < 2; k++) begin
+      void'(inject(0, ERR_FLIP, PICK_DATA, 1));
+      while (!env.model[0].in_replay) cycles(1);
+      env.cov.hit(CP_REWIND);
+      progress("A is replaying");
+      if (k == 0) retrain_by_software(0, 500, 0);
+      else begin
+        if (env.model[0].in_replay) env.cov.hit(CP_RETRAIN_IN_REPLAY);
+        env.chan.link_loss(300);
+      end
+      cycles(2000);
+    end
+    drain();
+  endtask
+endclass
+
+// Software re-init of A, then of B 36 cycles later
+class pal_test_init_overlap extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_INIT_OVERLAP, CP_PEER_FLUSH};
+  endfunction
+
+  virtual task body();
+    load(0, 60, 6);
+    load(1, 60, 6);
+    cycles(2000);
+    fork
+      sw_reinit(0);
+      begin
+        cycles(36);
+        sw_reinit(1);
+      end
+    join
+    env.cov.hit(CP_INIT_OVERLAP);
+    wait_both_active();
+    cycles(2000);
+    drain();
+  endtask
+endclass
+
+// A long packet held mid-packet by XOFF at B's egress, then A reset
+class pal_test_init_xoff_hang extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    needs_link = 0;
+    need = '{CP_PEER_FLUSH, CP_ABORT_BEAT};
+  endfunction
+
+  virtual task body();
+    longint mark;
+    pal_packet held;
+    pal_die_monitor mon_b;
+    mon_b = env.mon[1];
+    bring_up();
+    load(0, 0);
+    load_class(0, 2, 100, 30);
+    load_class(0, 0, 40, 4);
+    load_class(0, 1, 40, 4);
+    load(1, 20, 4);
+    while (env.sb[0].egress_open[2] == null) cycles(1);
+    held = env.sb[0].egress_open[2];
+    xoff_class(1, 2, 1);
+    progress("class 2 held mid-packet at B's egress");
+    cycles(50);
+    reset_side(0, 20, 0);
+    wait_both_active();
+    mark = mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1];
+    cycles(2000);
+    progress($sformatf("classes 0 and 1 delivered %0d beats while class 2 was still held",
+                       mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1] - mark));
+    if (mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1] == mark)
+      fail("classes 0 and 1 did not recover while class 2 was held");
+    xoff_class(1, 2, 0);
+    cycles(200);
+    if (env.sb[0].egress_open[2] == held)
+      fail($sformatf("class 2 packet %0d still open at B after XOFF fell", held.id));
+    drain();
+  endtask
+endclass
+
+// Five software retrains of A with traffic only from B
+class pal_test_retrain_one_way extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_ONE_WAY_RETRAINS, CP_RETRAIN};
+  endfunction
+
+  virtual task body();
+    int state;
+    bit [31:0] data;
+    load(0, 0);
+    load(1, 80, 4);
+    cycles(1000);
+    for (int k = 0; k < 5; k++) begin
+      retrain_by_software(0, 300, 0);
+      cycles(800);
+    end
+    env.cov.hit(CP_ONE_WAY_RETRAINS);
+    env.apb[0].link_state(state);
+    if (state != PAL_LK_ACTIVE)
+      fail($sformatf("A in state %0d after five retrains, expected ACTIVE", state));
+    env.apb[0].read(PAL_REG_IRQ_STATUS, data);
+    if (data[PAL_IRQ_FAILED_BIT]) fail("A raised the FAILED interrupt");
+    drain();
+  endtask
+endclass
+
+// Link losses under load, so that acks are lost and duplicates arrive
+class pal_test_dup_class_mismatch extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_LINK_LOSS, CP_DUP, CP_DUP_OTHER_CLASS};
+  endfunction
+
+  virtual task body();
+    int  naks_before;
+    int  naks_after;
+    int  dups;
+    real percent;
+    load(0, 100, 3);
+    load(1, 60, 3);
+    cycles(2000);
+    for (int k = 0; k < 3; k++) begin
+      env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_before);
+      env.chan.link_loss(100);
+      cycles(600);
+      env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_after);
+      progress($sformatf("link loss %0d: B sent %0d NAKs during recovery", k,
+                         naks_after - naks_before));
+      if (naks_after - naks_before > 2)
+        fail($sformatf("NAK storm: %0d NAKs after one link loss", naks_after - naks_before));
+      measure_goodput(1, 4000, percent);
+      progress($sformatf("goodput after recovery %0.2f%%", percent));
+      if (percent < GOODPUT_TARGET) fail($sformatf("goodput after recovery %0.2f%%", percent));
+    end
+    env.apb[1].read_counter(PAL_CNT_DUP, dups);
+    if (dups == 0) fail("no duplicate was dropped after the link losses");
+    drain();
+  endtask
+endclass
+
+// Software re-init with unacked flits and packets half sent
+class pal_test_lost_cells extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_LOST_CELLS, CP_LOST_OPEN_PACKET, CP_ABORT_BEAT, CP_PEER_FLUSH};
+  endfunction
+
+  virtual task body();
+    bit [31:0] data;
+    int aborts;
+    randomized(env.regs[0].randomize() with {window == 24;}, "registers of A");
+    randomized(env.regs[1].randomize() with {window == 8;}, "registers of B");
+    env.apply_regs(0);
+    env.apply_regs(1);
+    load(0, 0);
+    for (int c = 0; c < PAL_LOSSLESS; c++) load_class(0, c, 100, 24);
+    load(1, 20, 6);
+    cycles(2000);
+    progress("dropping every normal flit from B, so nothing of A is acked");
+    void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
+    cycles(300);
+    progress($sformatf("A has %0d unacked flits and holds %0d cells for them",
+                       env.model[0].unacked(), env.model[0].lost_now()));
+    aborts = env.sb[0].aborts;
+    sw_reinit(0);
+    cycles(40);
+    clear_damage(1);
+    wait_both_active();
+    cycles(2000);
+    drain();
+    progress($sformatf("%0d abort beats at B", env.sb[0].aborts - aborts));
+    if (env.sb[0].aborts == aborts) fail("B sent no abort beat for the packets cut by the flush");
+    check_lost(0);
+    check_lost(1);
+    env.apb[0].read(PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_LOST_BIT]) fail("A IRQ_STATUS.LOST clear after the flush");
+    check_counters(0, 0, 1);
+  endtask
+endclass
+
+// FAILED by retrain count and by time-out, its interrupt, and the re-init
+class pal_test_failed extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_FAILED_COUNT, CP_FAILED_TIMEOUT, CP_FAILED_IRQ, CP_FAILED_REINIT};
+  endfunction
+
+  // FAILED status, interrupt and its clear, then the re-init that leaves it
+  task failed_irq_and_reinit(int s);
+    bit [31:0] data;
+    int state;
+    pal_apb_agent apb;
+    apb = env.apb[s];
+    cycles(10);
+    if (env.apb[s].vif.irq !== 1'b1)
+      fail($sformatf("%s irq low in FAILED with the FAILED interrupt enabled", env.side_name[s]));
+    else env.cov.hit(CP_FAILED_IRQ);
+    apb.read(PAL_REG_IRQ_STATUS, data);
+    if (!data[PAL_IRQ_FAILED_BIT])
+      fail($sformatf("%s IRQ_STATUS.FAILED clear in FAILED", env.side_name[s]));
+    apb.write(PAL_REG_IRQ_STATUS, 1 << PAL_IRQ_FAILED_BIT);
+    apb.read(PAL_REG_IRQ_STATUS, data);
+    if (data[PAL_IRQ_FAILED_BIT])
+      fail($sformatf("%s IRQ_STATUS.FAILED not cleared by a write of one", env.side_name[s]));
+    cycles(2);
+    if (env.apb[s].vif.irq !== 1'b0)
+      fail($sformatf("%s irq high after FAILED was cleared", env.side_name[s]));
+    cycles(300);
+    apb.link_state(state);
+    if (state != PAL_LK_FAILED)
+      fail($sformatf("%s left FAILED without a re-init (state %0d)", env.side_name[s], state));
+    sw_reinit(s);
+    wait_both_active();
+    env.cov.hit(CP_FAILED_REINIT);
+  endtask
+
+  virtual task body();
+    int value;
+    longint mark;
+
+    // Retrains without ack progress
+    randomized(env.regs[0].randomize() with {
+                 irq_enable == (1 << PAL_IRQ_FAILED_BIT);
+                 retrain_limit == 2;
+                 replay_timer == 100;
+                 replay_thresh == 1;
+                 window == 8;
+               }, "registers of A");
+    env.apply_regs(0);
+    load(0, 0);
+    for (int c = 0; c < PAL_LOSSLESS; c++) load_class(0, c, 60, 6);
+    load(1, 0);
+    cycles(1000);
+    if (env.apb[0].vif.irq !== 1'b0) fail("A irq high before FAILED");
+    progress("dropping every normal flit from B, so A retrains without ack progress");
+    void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
+    wait_failed(0, 20000);
+    clear_damage(1);
+    randomized(env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);},
+               "registers of A");
+    env.apply_regs(0);
+    env.apb[0].read_counter(PAL_CNT_RETRAIN, value);
+    progress($sformatf("A RETRAIN counter %0d with RETRAIN_LIMIT 2", value));
+    if (value != 2) fail($sformatf("A entered RETRAIN %0d times before FAILED, expected 2", value));
+    env.cov.hit(CP_FAILED_COUNT);
+    failed_irq_and_reinit(0);
+    check_lost(0);
+    load(1, 30, 4);
+    cycles(1500);
+
+    // A retrain longer than RETRAIN_TIMEOUT
+    randomized(env.regs[0].randomize() with {
+                 irq_enable == (1 << PAL_IRQ_FAILED_BIT);
+                 retrain_timeout == 300;
+               }, "registers of A");
+    env.apply_regs(0);
+    retrain_by_software(0, 700, 0);
+    wait_failed(0, 2000);
+    if (env.model[0].failed_by_timeout == 0) fail("the model saw no retrain time-out");
+    else env.cov.hit(CP_FAILED_TIMEOUT);
+    failed_irq_and_reinit(0);
+    randomized(env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);},
+               "registers of A");
+    env.apply_regs(0);
+
+    // Traffic resumes both ways
+    for (int c = 0; c < PAL_LOSSLESS; c++) load_class(0, c, 60, 6);
+    mark = env.mon[0].egress_beats + env.mon[1].egress_beats;
+    cycles(2000);
+    progress($sformatf("%0d beats delivered after the re-init",
+                       env.mon[0].egress_beats + env.mon[1].egress_beats - mark));
+    if (env.mon[1].egress_beats == 0 || env.mon[0].egress_beats + env.mon[1].egress_beats == mark)
+      fail("no traffic after the re-init");
+    drain();
+    // Allow two unsent flits of four new cells, the partly sent cell, and
+    // the rest of two packets of up to six cells that those flits started
+    check_lost(0, 2 * PAL_NEW_CELLS + 1 + 2 * 5);
+  endtask
+endclass
