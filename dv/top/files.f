@@ -1,4 +1,6 @@
 +incdir+rtl/include
++incdir+dv/env
++incdir+dv/tests
 -f rtl/pal_bridge.f
 -f dv/models/models.f
 dv/checkers/pal_adm_chk.sv
@@ -16,5 +18,8 @@ dv/checkers/pal_rxchk_chk.sv
 dv/checkers/pal_skid_chk.sv
 dv/model/pal_link_pkg.sv
 dv/top/pal_top_pkg.sv
+dv/top/pal_tb_if.sv
+dv/env/pal_env_pkg.sv
+dv/tests/pal_tests_pkg.sv
 dv/top/pal_bridge_pair.sv
 dv/top/tb.sv
