@@ -25,8 +25,13 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
 SEEDS_lnk ?= 1 2 3
-SEEDS_random ?= 1 2 3 4
+SEEDS_random ?= 1 2 3 4 5 6 7 8
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
+
+# Solver behind randomize() in the Verilator runs of the top-level bench.
+# Yices answers several times faster than Verilator's default, z3, and the
+# bench randomizes every packet.
+export VERILATOR_SOLVER ?= yices-smt2 --incremental
 
 .PHONY: all lint test elab model formal mutants clean versions
 
