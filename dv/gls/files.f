@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 +incdir+dv/env
 +incdir+dv/tests
 -f dv/gls/cells.f
