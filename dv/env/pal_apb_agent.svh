@@ -24,11 +24,11 @@ class pal_apb_agent;
   longint last_start;
 
   function new(pal_env env, int side, string name, virtual pal_apb_if vif, pal_reset_agent rst);
-    this.env = env;
+    this.env  = env;
     this.side = side;
     this.name = name;
-    this.vif = vif;
-    this.rst = rst;
+    this.vif  = vif;
+    this.rst  = rst;
   endfunction
 
   function void on_reset();
@@ -68,8 +68,8 @@ class pal_apb_agent;
     endcase
   endfunction
 
-  task access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] data,
-              output bit error);
+  task access (bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] data,
+               output bit error);
     request_t req;
     int id;
     id = next_id++;
@@ -89,15 +89,16 @@ class pal_apb_agent;
   task write(bit [11:0] addr, bit [31:0] data, bit expect_err = 0);
     bit [31:0] unused;
     bit error;
-    access(1, addr, data, unused, error);
+    access (1, addr, data, unused, error);
     if (error != expect_err)
-      env.fail($sformatf("%s write %03h = %0h: PSLVERR %0d, expected %0d", name, addr, data, error,
-                         expect_err));
+      env.fail($sformatf(
+               "%s write %03h = %0h: PSLVERR %0d, expected %0d", name, addr, data, error, expect_err
+               ));
   endtask
 
   task read(bit [11:0] addr, output bit [31:0] data, input bit expect_err = 0);
     bit error;
-    access(0, addr, 0, data, error);
+    access (0, addr, 0, data, error);
     if (error != expect_err)
       env.fail($sformatf("%s read %03h: PSLVERR %0d, expected %0d", name, addr, error, expect_err));
   endtask
@@ -106,8 +107,8 @@ class pal_apb_agent;
     bit [31:0] data;
     read(addr, data);
     if ((data & mask) != (want & mask))
-      env.fail($sformatf("%s register %03h reads %0h, expected %0h", name, addr, data & mask,
-                         want & mask));
+      env.fail($sformatf(
+               "%s register %03h reads %0h, expected %0h", name, addr, data & mask, want & mask));
   endtask
 
   task read_counter(int index, output int value);

@@ -139,8 +139,13 @@ class pal_sink_cfg;
 
   function string describe();
     if (xoff_mode == XOFF_TOGGLE)
-      return $sformatf("ready %0d%%, XOFF on classes %b every %0d to %0d cycles", ready_pct,
-                       xoff_classes, period_min, period_max);
+      return $sformatf(
+          "ready %0d%%, XOFF on classes %b every %0d to %0d cycles",
+          ready_pct,
+          xoff_classes,
+          period_min,
+          period_max
+      );
     return $sformatf("ready %0d%%, XOFF %b", ready_pct, xoff_hold);
   endfunction
 endclass

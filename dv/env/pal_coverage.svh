@@ -107,9 +107,9 @@ class pal_coverage;
   endgroup
 
   function new();
-    cg_events = new();
+    cg_events  = new();
     cg_packets = new();
-    cg_errors = new();
+    cg_errors  = new();
   endfunction
 
   function void hit(cover_e which);
@@ -122,11 +122,11 @@ class pal_coverage;
     packet_class = cls;
     packet_cells = cells;
     cg_packets.sample();
-    packet_seen[cls][(cells <= 1) ? 0 : (cells <= 4) ? 1 : (cells <= 9) ? 2 : 3]++;
+    packet_seen[cls][(cells<=1)?0 : (cells<=4)?1 : (cells<=9)?2 : 3]++;
   endfunction
 
   function void error(err_kind_e kind, link_state_e state);
-    error_kind = kind;
+    error_kind  = kind;
     error_state = state;
     cg_errors.sample();
     error_seen[kind][state]++;
@@ -155,7 +155,12 @@ class pal_coverage;
     errors  = 0;
     foreach (packet_seen[c, b]) if (packet_seen[c][b] > 0) packets++;
     foreach (error_seen[k, m]) if (error_seen[k][m] > 0) errors++;
-    return $sformatf("%0d of %0d class and length bins, %0d of %0d error kind and link state bins",
-                     packets, PAL_CLASSES * 4, errors, 8 * 5);
+    return $sformatf(
+        "%0d of %0d class and length bins, %0d of %0d error kind and link state bins",
+        packets,
+        PAL_CLASSES * 4,
+        errors,
+        8 * 5
+    );
   endfunction
 endclass

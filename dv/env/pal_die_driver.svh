@@ -87,11 +87,11 @@ class pal_die_driver;
       item = new(side, next_id++);
       item.len_max = traffic.len_max[which];
       item.gap_max = traffic.gap_max;
-      item.be_max  = env.sb[side].be_max;
+      item.be_max = env.sb[side].be_max;
       if (!item.randomize() with {cls == which;})
         env.fail($sformatf("%s packet of class %0d failed to randomize", name, which));
       packet[which] = item;
-      index[which] = 0;
+      index[which]  = 0;
       packets_started++;
     end
     word = packet[which].cells[index[which]];
@@ -148,8 +148,8 @@ class pal_die_driver;
     for (int c = 0; c < PAL_LOSSLESS; c++) begin
       held[c] = credit[c];
       if (credit[c] > cap_limit[c])
-        env.fail($sformatf("%s die holds %0d class %0d credits, cap %0d", name, credit[c], c,
-                           cap_limit[c]));
+        env.fail($sformatf(
+                 "%s die holds %0d class %0d credits, cap %0d", name, credit[c], c, cap_limit[c]));
     end
 
     // Egress ready and XOFF

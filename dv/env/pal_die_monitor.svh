@@ -45,7 +45,7 @@ class pal_die_monitor;
   // die drops the packets it was receiving
   function void on_reset();
     foreach (outstanding[c]) begin
-      outstanding[c] = 0;
+      outstanding[c]  = 0;
       packet_cells[c] = 0;
       env.sb[side].source_cut(c);
     end
@@ -84,7 +84,7 @@ class pal_die_monitor;
         env.sb[side].ingress(cls, vif.s_tdata, vif.s_tlast, cycle);
         ingress_cycle = cycle;
         ingress_beats++;
-        credited_wait = 0;
+        credited_wait   = 0;
         uncredited_wait = 0;
         if (uncredited) begin
           uncredited_taken[cls]++;
@@ -111,9 +111,21 @@ class pal_die_monitor;
       int cls;
       cls = vif.m_tid;
       if (env.trace)
-        $display("[%0d] %s egress class %0d packet %0d cell %0d last %0d abort %0d xoff %b", cycle,
-                 name, cls, cell_id(vif.m_tdata), cell_index(vif.m_tdata), vif.m_tlast,
-                 vif.m_tuser, vif.m_xoff);
+        $display(
+            "[%0d] %s egress class %0d packet %0d cell %0d last %0d abort %0d xoff %b",
+            cycle,
+            name,
+            cls,
+            cell_id(
+                vif.m_tdata
+            ),
+            cell_index(
+                vif.m_tdata
+            ),
+            vif.m_tlast,
+            vif.m_tuser,
+            vif.m_xoff
+        );
       env.sb[1-side].egress(cls, vif.m_tdata, vif.m_tlast, vif.m_tuser);
       if (vif.m_tuser) env.cov.hit(CP_ABORT_BEAT);
       else begin
@@ -130,10 +142,12 @@ class pal_die_monitor;
           if (want != vif.m_tdata || want_eop != vif.m_tlast)
             env.fail($sformatf(
                      "%s egress class %0d cell differs from the cell the receiver model accepted",
-                     name, cls));
+                     name,
+                     cls
+                     ));
         end else if (model_grace == 0)
-          env.fail($sformatf("%s egress class %0d cell the receiver model never accepted", name,
-                             cls));
+          env.fail($sformatf("%s egress class %0d cell the receiver model never accepted", name, cls
+                   ));
       end
       env.update_expect(side);
     end
@@ -148,7 +162,12 @@ class pal_die_monitor;
           if (xoff_follow[c] == XOFF_BEATS_MAX + 1)
             env.fail($sformatf(
                      "%s egress: class %0d beat %0d after XOFF was sampled high (abort %0d, last %0d)",
-                     name, c, xoff_follow[c], vif.m_tuser, vif.m_tlast));
+                     name,
+                     c,
+                     xoff_follow[c],
+                     vif.m_tuser,
+                     vif.m_tlast
+                     ));
         end
         if (xoff_follow[c] > xoff_follow_max) xoff_follow_max = xoff_follow[c];
         if (xoff_follow[c] > xoff_follow_now) xoff_follow_now = xoff_follow[c];

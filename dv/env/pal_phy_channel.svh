@@ -64,8 +64,8 @@ class pal_phy_channel;
   bit rx_is_data;
 
   function new(pal_env env, virtual pal_phy_if vif[SIDES]);
-    this.env = env;
-    this.vif = vif;
+    this.env   = env;
+    this.vif   = vif;
     train_time = 200;
     foreach (profile[d]) begin
       profile[d] = new();
@@ -109,9 +109,13 @@ class pal_phy_channel;
       PICK_CREDIT:
       if (f.is_normal()) begin
         for (int k = 0; k < 2; k++)
-        if (f.cred_valid(k) && f.cred_class(k) == order.pick_class &&
-            last_total_known[d][order.pick_class] &&
-            f.cred_total(k) != last_total[d][order.pick_class])
+        if (f.cred_valid(
+                k
+            ) && f.cred_class(
+                k
+            ) == order.pick_class && last_total_known[d][order.pick_class] && f.cred_total(
+                k
+            ) != last_total[d][order.pick_class])
           return 1;
       end
       PICK_MIDCELL: return !f.is_ctrl() && env.model[d].tx_start_offset != 0;
@@ -165,7 +169,7 @@ class pal_phy_channel;
           g.eop[env.model[d].tx_completing] = 1'b1;
           raw = g.pack();
         end
-        default: ;
+        default:  ;
       endcase
       if (order.kind >= ERR_TYPE) hdr_injected[d]++;
     end
@@ -208,8 +212,14 @@ class pal_phy_channel;
     if (env.model[s].first_init_due) echoes_since_reset[s].push_back(f.ack);
     if (found && !fresh && env.model[s].state == M_INIT && f.ack == env.model[s].own_tag) begin
       stale_handshakes++;
-      env.fail($sformatf("%s takes INIT_ACK(%0d, echo %0d) as its handshake, sent before %s heard tag %0d",
-                         env.side_name[s], f.seq, f.ack, env.side_name[1-s], f.ack));
+      env.fail($sformatf(
+               "%s takes INIT_ACK(%0d, echo %0d) as its handshake, sent before %s heard tag %0d",
+               env.side_name[s],
+               f.seq,
+               f.ack,
+               env.side_name[1-s],
+               f.ack
+               ));
     end
   endfunction
 
@@ -225,8 +235,14 @@ class pal_phy_channel;
     if (f.crc_ok() && f.type_ok() && f.is_init()) note_init_rx(s, f);
     result = model.on_rx(f, why);
     if (env.trace)
-      $display("[%0d] %s receives %s: %s %s", env.now(), env.side_name[s], f.describe(),
-               result.name(), why.name());
+      $display(
+          "[%0d] %s receives %s: %s %s",
+          env.now(),
+          env.side_name[s],
+          f.describe(),
+          result.name(),
+          why.name()
+      );
     rx_results[s][result]++;
     case (result)
       RX_CRC: if (model.state == M_ACTIVE) env.cov.hit(CP_CRC_ERR);
@@ -322,8 +338,12 @@ class pal_phy_channel;
       tx_count[d]++;
     end else begin
       if (tx_count[d] != 0 && up && vif[d].rst_n)
-        env.fail($sformatf("%s flit cut after %0d beats, header %08h", env.side_name[d],
-                           tx_count[d], tx_raw[d][31:0]));
+        env.fail($sformatf(
+                 "%s flit cut after %0d beats, header %08h",
+                 env.side_name[d],
+                 tx_count[d],
+                 tx_raw[d][31:0]
+                 ));
       tx_count[d] = 0;
     end
     chan[d].push_back(b);
@@ -426,7 +446,7 @@ class pal_phy_channel;
       phy_step();
       if (!env.pre_reset)
         for (int s = 0; s < SIDES; s++)
-          env.model[s].tick(!vif[s].rst_n, vif[s].link_up, vif[s].retrain_req);
+        env.model[s].tick(!vif[s].rst_n, vif[s].link_up, vif[s].retrain_req);
       env.flush_step();
       for (int d = 0; d < SIDES; d++) direction_step(d);
     end

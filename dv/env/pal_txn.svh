@@ -35,8 +35,14 @@ class pal_packet_item;
   endfunction
 
   function string describe();
-    return $sformatf("packet %0d class %0d, %0d cells, gap %0d%s", id, cls, len, gap,
-                     oversize ? ", over BE_MAX" : "");
+    return $sformatf(
+        "packet %0d class %0d, %0d cells, gap %0d%s",
+        id,
+        cls,
+        len,
+        gap,
+        oversize ? ", over BE_MAX" : ""
+    );
   endfunction
 endclass
 
@@ -75,7 +81,10 @@ class pal_chan_error;
   }
 
   // A burst hits the next flits whatever else is armed
-  constraint c_burst_count {kind == ERR_BURST -> count inside {[1 : 8]};}
+  constraint c_burst_count {
+    kind == ERR_BURST ->
+    count inside {[1 : 8]};
+  }
 
   function string describe();
     return $sformatf("%s on flits from side %0d, pick %s, count %0d", kind.name(), side,

@@ -36,29 +36,27 @@ class pal_test_base;
     env.cycles(count);
   endtask
 
-  function void randomized(bit ok, string what);
-    if (!ok) fail($sformatf("%s failed to randomize", what));
-  endfunction
-
   // Offered load of every class of one side, or of one class
   function void load(int s, int percent, int cells = 4);
     pal_traffic_cfg traffic;
     traffic = env.drv[s].traffic;
     traffic.free_all();
-    randomized(traffic.randomize() with {
-                 foreach (rate[c]) rate[c] == percent;
-                 foreach (len_max[c]) len_max[c] == cells;
-               }, "traffic");
+    if (!traffic.randomize() with {
+          foreach (rate[c]) rate[c] == percent;
+          foreach (len_max[c]) len_max[c] == cells;
+        })
+      fail("traffic failed to randomize");
   endfunction
 
   function void load_class(int s, int which, int percent, int cells = 4);
     pal_traffic_cfg traffic;
     traffic = env.drv[s].traffic;
     traffic.free_only(which);
-    randomized(traffic.randomize() with {
-                 rate[which] == percent;
-                 len_max[which] == cells;
-               }, "traffic");
+    if (!traffic.randomize() with {
+          rate[which] == percent;
+          len_max[which] == cells;
+        })
+      fail("traffic failed to randomize");
   endfunction
 
   // Egress backpressure of one side; the XOFF profile stays as it is
@@ -76,14 +74,15 @@ class pal_test_base;
     shortest = sink.period_min;
     longest = sink.period_max;
     sink.c_ready_default.constraint_mode(0);
-    randomized(sink.randomize() with {
-                 ready_pct == percent;
-                 xoff_mode == mode;
-                 xoff_hold == hold;
-                 xoff_classes == classes;
-                 period_min == shortest;
-                 period_max == longest;
-               }, "sink");
+    if (!sink.randomize() with {
+          ready_pct == percent;
+          xoff_mode == mode;
+          xoff_hold == hold;
+          xoff_classes == classes;
+          period_min == shortest;
+          period_max == longest;
+        })
+      fail("sink failed to randomize");
   endfunction
 
   function void xoff(int s, bit [7:0] mask);
@@ -98,12 +97,13 @@ class pal_test_base;
   function pal_chan_error inject(int from, err_kind_e what, pick_e which, int flits);
     pal_chan_error order;
     order = new();
-    randomized(order.randomize() with {
-                 side == from;
-                 kind == what;
-                 pick == which;
-                 count == flits;
-               }, "channel error");
+    if (!order.randomize() with {
+          side == from;
+          kind == what;
+          pick == which;
+          count == flits;
+        })
+      fail("channel error failed to randomize");
     env.chan.inject(order);
     return order;
   endfunction
@@ -118,7 +118,8 @@ class pal_test_base;
 
   // Random bit errors in one direction, one flit in rate
   function void bit_errors(int side, int rate);
-    randomized(env.chan.profile[side].randomize() with {flip_rate == rate;}, "error profile");
+    if (!env.chan.profile[side].randomize() with {flip_rate == rate;})
+      fail("error profile failed to randomize");
   endfunction
 
   task reset_side(int s, int length, bit access_after = 1);
@@ -138,15 +139,23 @@ class pal_test_base;
       end
     join
     if (env.apb[s].last_start != env.rst[s].release_cycle)
-      fail($sformatf("%s APB access started %0d cycles after the reset ended", env.side_name[s],
-                     env.apb[s].last_start - env.rst[s].release_cycle));
+      fail($sformatf(
+           "%s APB access started %0d cycles after the reset ended",
+           env.side_name[s],
+           env.apb[s].last_start - env.rst[s].release_cycle
+           ));
     if (write) begin
       env.apb[s].read(addr, data);
       env.cov.hit(CP_REG_FIRST_WRITE);
     end
     if (data != want)
-      fail($sformatf("%s register %03h reads %0h after the first-cycle access, expected %0h",
-                     env.side_name[s], addr, data, want));
+      fail($sformatf(
+           "%s register %03h reads %0h after the first-cycle access, expected %0h",
+           env.side_name[s],
+           addr,
+           data,
+           want
+           ));
   endtask
 
   task wait_active(int s, int limit = 20000);
@@ -181,9 +190,11 @@ class pal_test_base;
 
   // Per-class partition, written before the handshake samples it
   task program_partition(int cls, int alloc_b, int limit_a);
-    randomized(env.regs[1].randomize() with {rx_alloc[cls] == alloc_b;}, "registers of B");
+    if (!env.regs[1].randomize() with {rx_alloc[cls] == alloc_b;})
+      fail("registers of B failed to randomize");
     env.apply_regs(1);
-    randomized(env.regs[0].randomize() with {credit_limit[cls] == limit_a;}, "registers of A");
+    if (!env.regs[0].randomize() with {credit_limit[cls] == limit_a;})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
   endtask
 
@@ -192,8 +203,13 @@ class pal_test_base;
     env.apb[s].write(PAL_REG_WINDOW, value);
     env.apb[s].read(PAL_REG_WINDOW, data);
     if (data[PAL_WINDOW_W-1:0] != expect_value)
-      fail($sformatf("%s WINDOW written %0d reads %0d, expected %0d", env.side_name[s], value, data,
-                     expect_value));
+      fail($sformatf(
+           "%s WINDOW written %0d reads %0d, expected %0d",
+           env.side_name[s],
+           value,
+           data,
+           expect_value
+           ));
     if (expect_value != value) env.cov.hit(CP_WINDOW_CLAMP);
     env.written[s].window = expect_value;
     env.regs[s].window = expect_value;
@@ -228,8 +244,12 @@ class pal_test_base;
       if (env.sb[0].owed_lossless() == 0 && env.sb[1].owed_lossless() == 0 && quiet >= 600) break;
     end
     if (env.sb[0].owed_lossless() != 0 || env.sb[1].owed_lossless() != 0)
-      fail($sformatf("drain: %0d and %0d lossless packets still owed after %0d cycles",
-                     env.sb[0].owed_lossless(), env.sb[1].owed_lossless(), limit));
+      fail($sformatf(
+           "drain: %0d and %0d lossless packets still owed after %0d cycles",
+           env.sb[0].owed_lossless(),
+           env.sb[1].owed_lossless(),
+           limit
+           ));
     for (int s = 0; s < SIDES; s++) begin
       env.sb[s].final_check();
       progress(env.sb[s].summary());
@@ -274,12 +294,19 @@ class pal_test_base;
       progress($sformatf("%s sent no data flit within 200 cycles of link-up", env.side_name[s]));
       return;
     end
-    progress($sformatf("%s first data flit %0d cycles after link-up (limit %0d), seq %0d",
-                       env.side_name[s], chan.data_start_cycle[s] - chan.linkup_cycle, RELINK_MAX,
-                       chan.data_start_header[s][9:0]));
+    progress($sformatf(
+             "%s first data flit %0d cycles after link-up (limit %0d), seq %0d",
+             env.side_name[s],
+             chan.data_start_cycle[s] - chan.linkup_cycle,
+             RELINK_MAX,
+             chan.data_start_header[s][9:0]
+             ));
     if (chan.data_start_cycle[s] - chan.linkup_cycle > RELINK_MAX)
-      fail($sformatf("%s first replayed flit %0d cycles after link-up", env.side_name[s],
-                     chan.data_start_cycle[s] - chan.linkup_cycle));
+      fail($sformatf(
+           "%s first replayed flit %0d cycles after link-up",
+           env.side_name[s],
+           chan.data_start_cycle[s] - chan.linkup_cycle
+           ));
   endtask
 
   task retrain_by_software(int s, int time_cycles, bit check_first = 1);
@@ -287,8 +314,8 @@ class pal_test_base;
     int before1;
     env.chan.train_time = time_cycles;
     env.apb[s].write(PAL_REG_CTRL, 1 << PAL_CTRL_RETRAIN_BIT);
-    progress($sformatf("retrain requested on %s, training %0d cycles", env.side_name[s],
-                       time_cycles));
+    progress($sformatf("retrain requested on %s, training %0d cycles", env.side_name[s], time_cycles
+             ));
     while (!env.chan.training) cycles(1);
     while (env.chan.training) cycles(1);
     before0 = env.chan.data_start_count[0];
@@ -310,11 +337,12 @@ class pal_test_base;
     int want;
     env.apb[s].read_counter(PAL_CNT_LOST_CELLS, value);
     want = env.lost_expected(s);
-    progress($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", env.side_name[s], value, want,
-                       want + slack));
+    progress($sformatf(
+             "%s LOST_CELLS %0d, expected %0d to %0d", env.side_name[s], value, want, want + slack
+             ));
     if (value < want || value > want + slack)
-      fail($sformatf("%s LOST_CELLS %0d, expected %0d to %0d", env.side_name[s], value, want,
-                     want + slack));
+      fail($sformatf(
+           "%s LOST_CELLS %0d, expected %0d to %0d", env.side_name[s], value, want, want + slack));
     if (value > 0) env.cov.hit(CP_LOST_CELLS);
   endtask
 
@@ -330,8 +358,13 @@ class pal_test_base;
       cycles(20);
       env.apb[s].link_state(state);
     end while (state != PAL_LK_FAILED && now() - start < limit);
-    progress($sformatf("%s in state %0d, model %s, %0d retrains without ack progress",
-                       env.side_name[s], state, model.state.name(), model.retrains_pending));
+    progress($sformatf(
+             "%s in state %0d, model %s, %0d retrains without ack progress",
+             env.side_name[s],
+             state,
+             model.state.name(),
+             model.retrains_pending
+             ));
     if (state != PAL_LK_FAILED) begin
       fail($sformatf("%s not FAILED after %0d cycles", env.side_name[s], limit));
       return;
@@ -349,17 +382,34 @@ class pal_test_base;
   task check_tags();
     bit [31:0] tags[SIDES];
     for (int s = 0; s < SIDES; s++) env.apb[s].read(PAL_REG_TAGS, tags[s]);
-    progress($sformatf("TAGS: A %08h (own %0d peer %0d valid %0d), B %08h (own %0d peer %0d valid %0d)",
-                       tags[0], tags[0][9:0], tags[0][25:16], tags[0][31], tags[1], tags[1][9:0],
-                       tags[1][25:16], tags[1][31]));
+    progress($sformatf(
+             "TAGS: A %08h (own %0d peer %0d valid %0d), B %08h (own %0d peer %0d valid %0d)",
+             tags[0],
+             tags[0][9:0],
+             tags[0][25:16],
+             tags[0][31],
+             tags[1],
+             tags[1][9:0],
+             tags[1][25:16],
+             tags[1][31]
+             ));
     for (int s = 0; s < SIDES; s++) begin
       if (!tags[s][31]) fail($sformatf("%s TAGS.PEER_VALID clear in ACTIVE", env.side_name[s]));
       if (tags[s][9:0] != tags[1-s][25:16])
-        fail($sformatf("%s own tag %0d, but %s records peer tag %0d", env.side_name[s],
-                       tags[s][9:0], env.side_name[1-s], tags[1-s][25:16]));
+        fail($sformatf(
+             "%s own tag %0d, but %s records peer tag %0d",
+             env.side_name[s],
+             tags[s][9:0],
+             env.side_name[1-s],
+             tags[1-s][25:16]
+             ));
       if (tags[s][9:0] != env.model[s].own_tag)
-        fail($sformatf("%s own tag %0d, its last INIT or INIT_ACK carried %0d", env.side_name[s],
-                       tags[s][9:0], env.model[s].own_tag));
+        fail($sformatf(
+             "%s own tag %0d, its last INIT or INIT_ACK carried %0d",
+             env.side_name[s],
+             tags[s][9:0],
+             env.model[s].own_tag
+             ));
     end
   endtask
 
@@ -372,8 +422,12 @@ class pal_test_base;
            now() - start < limit)
       cycles(50);
     if (env.sb[0].owed_lossless() != 0 || env.sb[1].owed_lossless() != 0)
-      fail($sformatf("%0d and %0d lossless packets still owed after %0d cycles",
-                     env.sb[0].owed_lossless(), env.sb[1].owed_lossless(), limit));
+      fail($sformatf(
+           "%0d and %0d lossless packets still owed after %0d cycles",
+           env.sb[0].owed_lossless(),
+           env.sb[1].owed_lossless(),
+           limit
+           ));
     cycles(200);
     for (int s = 0; s < SIDES; s++) env.drv[s].stop = 0;
   endtask
@@ -433,7 +487,8 @@ class pal_test_base;
     int model_errors;
     int sb_errors;
     foreach (need[i])
-    if (!env.cov.reached(need[i])) fail($sformatf("cover point %s never reached", need[i].name()));
+      if (!env.cov.reached(need[i]))
+        fail($sformatf("cover point %s never reached", need[i].name()));
     for (int s = 0; s < SIDES; s++) begin
       pal_phy_channel chan;
       chan = env.chan;
@@ -453,8 +508,8 @@ class pal_test_base;
     $display("%s: cover points reached:%s", name, env.cov.reached_list());
     model_errors = env.model[0].errors + env.model[1].errors;
     sb_errors = env.sb[0].errors + env.sb[1].errors;
-    $display("%s: %0d testbench, %0d model and %0d scoreboard errors, %0d cycles", name, env.errors,
-             model_errors, sb_errors, now());
+    $display("%s: %0d testbench, %0d model and %0d scoreboard errors, %0d cycles", name,
+             env.errors, model_errors, sb_errors, now());
     if (env.errors + model_errors + sb_errors == 0) begin
       $display("%s: PASS", name);
       $finish;

@@ -22,22 +22,26 @@ class pal_test_credit_only_flit_lost extends pal_test_base;
       longint mark;
       pal_chan_error order;
       order = new();
-      randomized(order.randomize() with {
-                   side == 1;
-                   kind == ERR_FLIP;
-                   pick == PICK_CREDIT;
-                   pick_class == 5;
-                   count == 1;
-                 }, "channel error");
+      if (!order.randomize() with {
+            side == 1;
+            kind == ERR_FLIP;
+            pick == PICK_CREDIT;
+            pick_class == 5;
+            count == 1;
+          })
+        fail("channel error failed to randomize");
       env.chan.inject(order);
       wait_damage(1);
       env.cov.hit(CP_CREDIT_ONLY_LOST);
       if (env.model[0].credit_used(5) >= 3) env.cov.hit(CP_CREDIT_STARVED);
       mark = mon_b.egress_class_beats[5];
       cycles(400);
-      progress($sformatf("class 5 update corrupted, %0d class 5 beats in the next 400 cycles",
-                         mon_b.egress_class_beats[5] - mark));
-      if (mon_b.egress_class_beats[5] == mark) fail("class 5 starved after its credit update was lost");
+      progress($sformatf(
+               "class 5 update corrupted, %0d class 5 beats in the next 400 cycles",
+               mon_b.egress_class_beats[5] - mark
+               ));
+      if (mon_b.egress_class_beats[5] == mark)
+        fail("class 5 starved after its credit update was lost");
     end
     drain();
   endtask
@@ -54,7 +58,8 @@ class pal_test_nak_lost_wrap extends pal_test_base;
   virtual task body();
     int value;
     pal_chan_error order;
-    randomized(env.regs[0].randomize() with {replay_timer == 300;}, "registers of A");
+    if (!env.regs[0].randomize() with {replay_timer == 300;})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     bring_up();
     load(0, 100, 6);
@@ -63,14 +68,15 @@ class pal_test_nak_lost_wrap extends pal_test_base;
     progress($sformatf("A at sequence %0d, corrupting a flit near the wrap", env.model[0].tx_next));
     void'(inject(1, ERR_DROP, PICK_NAK, 1));
     order = new();
-    randomized(order.randomize() with {
-                 side == 0;
-                 kind == ERR_FLIP;
-                 pick == PICK_SEQ_RANGE;
-                 seq_low == 1018;
-                 seq_high == 1023;
-                 count == 1;
-               }, "channel error");
+    if (!order.randomize() with {
+          side == 0;
+          kind == ERR_FLIP;
+          pick == PICK_SEQ_RANGE;
+          seq_low == 1018;
+          seq_high == 1023;
+          count == 1;
+        })
+      fail("channel error failed to randomize");
     env.chan.inject(order);
     wait_damage(1);
     env.cov.hit(CP_NAK_LOST);
@@ -111,17 +117,17 @@ class pal_test_be_flood_min extends pal_test_base;
     xoff_class(1, 0, 0);
     mark = mon_b.egress_class_beats[0];
     cycles(2000);
-    progress($sformatf("class 0 delivered %0d beats during the flood",
-                       mon_b.egress_class_beats[0] - mark));
+    progress($sformatf(
+             "class 0 delivered %0d beats during the flood", mon_b.egress_class_beats[0] - mark));
     if (mon_b.egress_class_beats[0] == mark) fail("class 0 starved by the best-effort flood");
-    randomized(env.regs[0].randomize() with {min[0] == 1024;}, "registers of A");
+    if (!env.regs[0].randomize() with {min[0] == 1024;}) fail("registers of A failed to randomize");
     env.apply_regs(0);
     env.cov.hit(CP_MIN_RAISED);
     progress("class 0 MIN raised to 1024 during the flood");
     mark = mon_b.egress_class_beats[0];
     cycles(3000);
-    progress($sformatf("class 0 delivered %0d beats after the raise",
-                       mon_b.egress_class_beats[0] - mark));
+    progress($sformatf(
+             "class 0 delivered %0d beats after the raise", mon_b.egress_class_beats[0] - mark));
     if (mon_b.egress_class_beats[0] == mark) fail("class 0 starved after its MIN was raised");
     xoff(1, 0);
     cycles(1000);
@@ -152,12 +158,13 @@ class pal_test_credit_beyond_alloc extends pal_test_base;
     progress("class 0 far-end credit spent, sending credit totals beyond the allocation");
     env.cov.hit(CP_CREDIT_STARVED);
     order = new();
-    randomized(order.randomize() with {
-                 side == 1;
-                 kind == ERR_CREDIT;
-                 credit_class == 0;
-                 count == 5;
-               }, "channel error");
+    if (!order.randomize() with {
+          side == 1;
+          kind == ERR_CREDIT;
+          credit_class == 0;
+          count == 5;
+        })
+      fail("channel error failed to randomize");
     env.chan.inject(order);
     wait_damage(1);
     cycles(500);
@@ -248,8 +255,10 @@ class pal_test_xoff_mid_cell extends pal_test_base;
       join_none
       mark = mon_b.egress_beats - mon_b.egress_class_beats[0];
       cycles(3000);
-      progress($sformatf("other classes delivered %0d beats while class 0 was held",
-                         mon_b.egress_beats - mon_b.egress_class_beats[0] - mark));
+      progress($sformatf(
+               "other classes delivered %0d beats while class 0 was held",
+               mon_b.egress_beats - mon_b.egress_class_beats[0] - mark
+               ));
       if (mon_b.egress_beats - mon_b.egress_class_beats[0] - mark < 1000)
         fail("other classes stalled while class 0 was held mid-cell");
       xoff_class(1, 0, 0);
@@ -273,7 +282,7 @@ class pal_test_credit_err extends pal_test_base;
     traffic = env.drv[0].traffic;
     traffic.free_only(0);
     traffic.free_credit = 1;
-    randomized(traffic.randomize() with {uncredited[0] == value;}, "traffic");
+    if (!traffic.randomize() with {uncredited[0] == value;}) fail("traffic failed to randomize");
     traffic.free_credit = 0;
   endfunction
 
@@ -287,7 +296,8 @@ class pal_test_credit_err extends pal_test_base;
     pal_die_driver drv_a;
     mon_a = env.mon[0];
     drv_a = env.drv[0];
-    randomized(env.regs[0].randomize() with {credit_cap[0] == 0;}, "registers of A");
+    if (!env.regs[0].randomize() with {credit_cap[0] == 0;})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     load(0, 0);
     load(1, 0);
@@ -301,8 +311,11 @@ class pal_test_credit_err extends pal_test_base;
       cycles(200);
     end
     taken = mon_a.uncredited_taken[0];
-    progress($sformatf("store full after %0d beats, %0d of them without credit; the next beat is held",
-                       mon_a.ingress_beats, taken));
+    progress($sformatf(
+             "store full after %0d beats, %0d of them without credit; the next beat is held",
+             mon_a.ingress_beats,
+             taken
+             ));
     // A beat without credit takes only an uncommitted cell: the other
     // classes keep the larger of their outstanding credits and their MIN,
     // and class 0's own outstanding credits count against it too. Up to two
@@ -311,8 +324,12 @@ class pal_test_credit_err extends pal_test_base;
     for (int c = 1; c < PAL_CLASSES; c++)
       want -= (drv_a.credit[c] > int'(PAL_RST_MIN)) ? drv_a.credit[c] : int'(PAL_RST_MIN);
     if (mon_a.ingress_beats < want || mon_a.ingress_beats > want + 2)
-      fail($sformatf("A took %0d cells before holding the ingress, expected %0d to %0d",
-                     mon_a.ingress_beats, want, want + 2));
+      fail($sformatf(
+           "A took %0d cells before holding the ingress, expected %0d to %0d",
+           mon_a.ingress_beats,
+           want,
+           want + 2
+           ));
     if (mon_a.uncredited_wait < 100) fail("A's ingress is not holding the uncredited beat");
     env.apb[0].read_counter(PAL_CNT_CREDIT_ERR, value);
     if (value > taken || value < taken - 2)
@@ -324,7 +341,7 @@ class pal_test_credit_err extends pal_test_base;
     bring_up();
     cycles(3000);
     send_uncredited(0);
-    randomized(env.regs[0].randomize(), "registers of A");
+    if (!env.regs[0].randomize()) fail("registers of A failed to randomize");
     env.apply_regs(0);
     load(0, 30, 4);
     load(1, 30, 4);

@@ -40,8 +40,11 @@ class pal_test_reset extends pal_test_base;
     wait_both_active();
     env.apb[1-side].read(PAL_REG_IRQ_STATUS, value);
     if (!value[PAL_IRQ_PEER_INIT_BIT])
-      fail($sformatf("%s shows no peer INIT interrupt after %s was reset", env.side_name[1-side],
-                     env.side_name[side]));
+      fail($sformatf(
+           "%s shows no peer INIT interrupt after %s was reset",
+           env.side_name[1-side],
+           env.side_name[side]
+           ));
     cycles(3000);
     drain();
   endtask
@@ -127,8 +130,10 @@ class pal_test_init_xoff_hang extends pal_test_base;
     wait_both_active();
     mark = mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1];
     cycles(2000);
-    progress($sformatf("classes 0 and 1 delivered %0d beats while class 2 was still held",
-                       mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1] - mark));
+    progress($sformatf(
+             "classes 0 and 1 delivered %0d beats while class 2 was still held",
+             mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1] - mark
+             ));
     if (mon_b.egress_class_beats[0] + mon_b.egress_class_beats[1] == mark)
       fail("classes 0 and 1 did not recover while class 2 was held");
     xoff_class(1, 2, 0);
@@ -186,8 +191,8 @@ class pal_test_dup_class_mismatch extends pal_test_base;
       env.chan.link_loss(100);
       cycles(600);
       env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_after);
-      progress($sformatf("link loss %0d: B sent %0d NAKs during recovery", k,
-                         naks_after - naks_before));
+      progress($sformatf(
+               "link loss %0d: B sent %0d NAKs during recovery", k, naks_after - naks_before));
       if (naks_after - naks_before > 2)
         fail($sformatf("NAK storm: %0d NAKs after one link loss", naks_after - naks_before));
       measure_goodput(1, 4000, percent);
@@ -210,8 +215,8 @@ class pal_test_lost_cells extends pal_test_base;
   virtual task body();
     bit [31:0] data;
     int aborts;
-    randomized(env.regs[0].randomize() with {window == 24;}, "registers of A");
-    randomized(env.regs[1].randomize() with {window == 8;}, "registers of B");
+    if (!env.regs[0].randomize() with {window == 24;}) fail("registers of A failed to randomize");
+    if (!env.regs[1].randomize() with {window == 8;}) fail("registers of B failed to randomize");
     env.apply_regs(0);
     env.apply_regs(1);
     load(0, 0);
@@ -221,8 +226,11 @@ class pal_test_lost_cells extends pal_test_base;
     progress("dropping every normal flit from B, so nothing of A is acked");
     void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
     cycles(300);
-    progress($sformatf("A has %0d unacked flits and holds %0d cells for them",
-                       env.model[0].unacked(), env.model[0].lost_now()));
+    progress($sformatf(
+             "A has %0d unacked flits and holds %0d cells for them",
+             env.model[0].unacked(),
+             env.model[0].lost_now()
+             ));
     aborts = env.sb[0].aborts;
     sw_reinit(0);
     cycles(40);
@@ -281,13 +289,14 @@ class pal_test_failed extends pal_test_base;
     longint mark;
 
     // Retrains without ack progress
-    randomized(env.regs[0].randomize() with {
-                 irq_enable == (1 << PAL_IRQ_FAILED_BIT);
-                 retrain_limit == 2;
-                 replay_timer == 100;
-                 replay_thresh == 1;
-                 window == 8;
-               }, "registers of A");
+    if (!env.regs[0].randomize() with {
+          irq_enable == (1 << PAL_IRQ_FAILED_BIT);
+          retrain_limit == 2;
+          replay_timer == 100;
+          replay_thresh == 1;
+          window == 8;
+        })
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     load(0, 0);
     for (int c = 0; c < PAL_LOSSLESS; c++) load_class(0, c, 60, 6);
@@ -298,8 +307,8 @@ class pal_test_failed extends pal_test_base;
     void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
     wait_failed(0, 20000);
     clear_damage(1);
-    randomized(env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);},
-               "registers of A");
+    if (!env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     env.apb[0].read_counter(PAL_CNT_RETRAIN, value);
     progress($sformatf("A RETRAIN counter %0d with RETRAIN_LIMIT 2", value));
@@ -311,26 +320,29 @@ class pal_test_failed extends pal_test_base;
     cycles(1500);
 
     // A retrain longer than RETRAIN_TIMEOUT
-    randomized(env.regs[0].randomize() with {
-                 irq_enable == (1 << PAL_IRQ_FAILED_BIT);
-                 retrain_timeout == 300;
-               }, "registers of A");
+    if (!env.regs[0].randomize() with {
+          irq_enable == (1 << PAL_IRQ_FAILED_BIT);
+          retrain_timeout == 300;
+        })
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     retrain_by_software(0, 700, 0);
     wait_failed(0, 2000);
     if (env.model[0].failed_by_timeout == 0) fail("the model saw no retrain time-out");
     else env.cov.hit(CP_FAILED_TIMEOUT);
     failed_irq_and_reinit(0);
-    randomized(env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);},
-               "registers of A");
+    if (!env.regs[0].randomize() with {irq_enable == (1 << PAL_IRQ_FAILED_BIT);})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
 
     // Traffic resumes both ways
     for (int c = 0; c < PAL_LOSSLESS; c++) load_class(0, c, 60, 6);
     mark = env.mon[0].egress_beats + env.mon[1].egress_beats;
     cycles(2000);
-    progress($sformatf("%0d beats delivered after the re-init",
-                       env.mon[0].egress_beats + env.mon[1].egress_beats - mark));
+    progress($sformatf(
+             "%0d beats delivered after the re-init",
+             env.mon[0].egress_beats + env.mon[1].egress_beats - mark
+             ));
     if (env.mon[1].egress_beats == 0 || env.mon[0].egress_beats + env.mon[1].egress_beats == mark)
       fail("no traffic after the re-init");
     drain();

@@ -23,13 +23,14 @@ class pal_test_model_m1_link_drop extends pal_test_base;
       if (k == 0) env.chan.set_link(1);
       else restart_both();
       order = new();
-      randomized(order.randomize() with {
-                   side == first;
-                   kind == ERR_DROP;
-                   pick == PICK_INIT_ACK;
-                   init_active == 0;
-                   count == -1;
-                 }, "channel error");
+      if (!order.randomize() with {
+            side == first;
+            kind == ERR_DROP;
+            pick == PICK_INIT_ACK;
+            init_active == 0;
+            count == -1;
+          })
+        fail("channel error failed to randomize");
       env.chan.inject(order);
       answers = env.chan.active_acks[first];
       mark = now();
@@ -43,16 +44,25 @@ class pal_test_model_m1_link_drop extends pal_test_base;
       if (env.model[first].state == M_ACTIVE && env.model[other].state == M_INIT)
         env.cov.hit(CP_BRINGUP_LINK_DROP);
       else
-        fail($sformatf("link drop missed the window: %s in %s, %s in %s", env.side_name[first],
-                       env.model[first].state.name(), env.side_name[other],
-                       env.model[other].state.name()));
-      progress($sformatf("%s ACTIVE, %s in INIT; link down for %0d cycles, %0d after the active answer",
-                         env.side_name[first], env.side_name[other], 3 + k, offsets[k/2]));
+        fail($sformatf(
+             "link drop missed the window: %s in %s, %s in %s",
+             env.side_name[first],
+             env.model[first].state.name(),
+             env.side_name[other],
+             env.model[other].state.name()
+             ));
+      progress($sformatf(
+               "%s ACTIVE, %s in INIT; link down for %0d cycles, %0d after the active answer",
+               env.side_name[first],
+               env.side_name[other],
+               3 + k,
+               offsets[k/2]
+               ));
       env.chan.link_loss(3 + k);
       mark = now();
       wait_both_active(HANDSHAKE_MAX);
-      progress($sformatf("both ACTIVE %0d cycles after link-up (limit %0d)", now() - mark,
-                         HANDSHAKE_MAX));
+      progress($sformatf(
+               "both ACTIVE %0d cycles after link-up (limit %0d)", now() - mark, HANDSHAKE_MAX));
       check_tags();
 
       // Traffic both ways after the handshake
@@ -99,21 +109,26 @@ class pal_test_model_m2_reset_reuse extends pal_test_base;
       if (hold_b) begin
         pal_chan_error order;
         order = new();
-        randomized(order.randomize() with {
-                     side == 0;
-                     kind == ERR_DROP;
-                     pick == PICK_INIT_ACK;
-                     init_active == -1;
-                     count == -1;
-                   }, "channel error");
+        if (!order.randomize() with {
+              side == 0;
+              kind == ERR_DROP;
+              pick == PICK_INIT_ACK;
+              init_active == -1;
+              count == -1;
+            })
+          fail("channel error failed to randomize");
         chan.inject(order);
       end
       wait_model_state(0, M_ACTIVE, 2000);
       cycles(offsets[k]);
       b_state = env.model[1].state;
       if (b_state == M_INIT) env.cov.hit(CP_RESET_PEER_INIT);
-      progress($sformatf("A ACTIVE with tag %0d for %0d cycles, B in %s; resetting A",
-                         env.model[0].own_tag, offsets[k], b_state.name()));
+      progress($sformatf(
+               "A ACTIVE with tag %0d for %0d cycles, B in %s; resetting A",
+               env.model[0].own_tag,
+               offsets[k],
+               b_state.name()
+               ));
       chan.echoes_since_reset[0].delete();
       clear_damage(0);
       reset_side(0, 20, 0);
@@ -132,13 +147,20 @@ class pal_test_model_m2_reset_reuse extends pal_test_base;
       if (chan.echoes_since_reset[0][i] > newest) newest = chan.echoes_since_reset[0][i];
       progress($sformatf(
                "A's first INIT %0d cycles after the reset carries tag %0d; %0d echoes seen since, newest %0d",
-               now() - env.rst[0].release_cycle, first, chan.echoes_since_reset[0].size(), newest));
+               now() - env.rst[0].release_cycle,
+               first,
+               chan.echoes_since_reset[0].size(),
+               newest
+               ));
       if (now() - env.rst[0].release_cycle < RESET_HOLD - 2)
         fail($sformatf("A sent INIT %0d cycles after reset", now() - env.rst[0].release_cycle));
       for (int i = 0; i < chan.echoes_since_reset[0].size(); i++)
       if (chan.echoes_since_reset[0][i] >= first)
-        fail($sformatf("A's first tag %0d is not past echo %0d that reached it after the reset",
-                       first, chan.echoes_since_reset[0][i]));
+        fail($sformatf(
+             "A's first tag %0d is not past echo %0d that reached it after the reset",
+             first,
+             chan.echoes_since_reset[0][i]
+             ));
       if (first > 1) env.cov.hit(CP_HOLD_ECHO);
 
       // Software re-init right after the first INIT: the next tag is one
@@ -151,8 +173,8 @@ class pal_test_model_m2_reset_reuse extends pal_test_base;
         while (chan.init_tag[0] == first && now() - sent < 200) cycles(1);
         progress($sformatf("A's INIT after the re-init carries tag %0d", chan.init_tag[0]));
         if (chan.init_tag[0] != first + 1)
-          fail($sformatf("A's tag after the re-init %0d, expected %0d", chan.init_tag[0],
-                         first + 1));
+          fail($sformatf("A's tag after the re-init %0d, expected %0d", chan.init_tag[0], first + 1
+               ));
         env.cov.hit(CP_REINIT_AFTER_RESET);
       end
       wait_both_active(HANDSHAKE_MAX + RESET_HOLD);
@@ -180,11 +202,13 @@ class pal_test_model_m3_dup_ack extends pal_test_base;
     int timer;
     int value;
     timer = 300;
-    randomized(env.regs[0].randomize() with {
-                 refresh == 16'hFFFF;
-                 replay_timer == timer;
-               }, "registers of A");
-    randomized(env.regs[1].randomize() with {refresh == 16'hFFFF;}, "registers of B");
+    if (!env.regs[0].randomize() with {
+          refresh == 16'hFFFF;
+          replay_timer == timer;
+        })
+      fail("registers of A failed to randomize");
+    if (!env.regs[1].randomize() with {refresh == 16'hFFFF;})
+      fail("registers of B failed to randomize");
     env.apply_regs(0);
     env.apply_regs(1);
     load(0, 0);
@@ -212,13 +236,20 @@ class pal_test_model_m3_dup_ack extends pal_test_base;
       end
       replayed = env.model[0].unacked();
       bound = timer + PAL_RST_COAL_BOUND + ROUND_TRIP + COAL_LATENCY_MAX + PAL_FLIT_BEATS * replayed;
-      progress($sformatf("round %0d: %0d flits from B corrupted, A replays %0d flits", round,
-                         env.chan.picked[1], replayed));
+      progress($sformatf(
+               "round %0d: %0d flits from B corrupted, A replays %0d flits",
+               round,
+               env.chan.picked[1],
+               replayed
+               ));
       while (env.model[0].unacked() != 0 && now() - env.chan.last_pick_cycle[1] <= 4 * bound)
-        cycles(1);
+      cycles(1);
       progress($sformatf(
                "A's flits acked %0d cycles after the last corrupted flit (limit %0d), %0d duplicates at B",
-               now() - env.chan.last_pick_cycle[1], bound, env.model[1].dup - dups));
+               now() - env.chan.last_pick_cycle[1],
+               bound,
+               env.model[1].dup - dups
+               ));
       if (env.model[0].unacked() != 0 || now() - env.chan.last_pick_cycle[1] > bound)
         fail($sformatf("ack not recovered within %0d cycles", bound));
       else if (env.model[1].dup > dups) env.cov.hit(CP_DUP_ACK);
@@ -254,8 +285,10 @@ class pal_test_model_m4_late_ack extends pal_test_base;
   virtual task body();
     int timers[4] = '{32, 48, 80, 128};
     int value;
-    randomized(env.regs[0].randomize() with {replay_thresh == 255;}, "registers of A");
-    randomized(env.regs[1].randomize() with {coal_bound == 4;}, "registers of B");
+    if (!env.regs[0].randomize() with {replay_thresh == 255;})
+      fail("registers of A failed to randomize");
+    if (!env.regs[1].randomize() with {coal_bound == 4;})
+      fail("registers of B failed to randomize");
     env.apply_regs(0);
     env.apply_regs(1);
     load(0, 100, 6);
@@ -264,10 +297,11 @@ class pal_test_model_m4_late_ack extends pal_test_base;
     for (int phase = 0; phase < 4; phase++) begin
       int timer;
       timer = timers[phase];
-      randomized(env.regs[0].randomize() with {
-                   replay_thresh == 255;
-                   replay_timer == timer;
-                 }, "registers of A");
+      if (!env.regs[0].randomize() with {
+            replay_thresh == 255;
+            replay_timer == timer;
+          })
+        fail("registers of A failed to randomize");
       env.apply_regs(0);
       for (int k = 0; k < 8; k++) begin
         void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
@@ -277,10 +311,14 @@ class pal_test_model_m4_late_ack extends pal_test_base;
       end
       progress($sformatf(
                "REPLAY_TIMER %0d: %0d rewinds so far, %0d acks during a replay, %0d past the replay pointer",
-               timers[phase], env.model[0].rewinds, env.model[0].acks_in_replay,
-               env.model[0].acks_past_replay));
+               timers[phase],
+               env.model[0].rewinds,
+               env.model[0].acks_in_replay,
+               env.model[0].acks_past_replay
+               ));
     end
-    randomized(env.regs[0].randomize() with {replay_thresh == 255;}, "registers of A");
+    if (!env.regs[0].randomize() with {replay_thresh == 255;})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     env.apb[0].read_counter(PAL_CNT_TIMER_REPLAY, value);
     progress($sformatf("A TIMER_REPLAY %0d", value));

@@ -41,20 +41,22 @@ class pal_test_random extends pal_test_base;
     traffic.free_all();
     traffic.c_gap_default.constraint_mode(0);
     traffic.c_spread.constraint_mode(1);
-    randomized(traffic.randomize(), "traffic");
+    if (!traffic.randomize()) fail("traffic failed to randomize");
     traffic.c_spread.constraint_mode(0);
     sink.c_ready_default.constraint_mode(0);
     sink.c_xoff_default.constraint_mode(0);
     sink.c_spread.constraint_mode(1);
-    randomized(sink.randomize() with {xoff_mode == XOFF_HOLD;}, "sink");
+    if (!sink.randomize() with {xoff_mode == XOFF_HOLD;}) fail("sink failed to randomize");
     sink.c_spread.constraint_mode(0);
     env.drv[s].apply_sink();
     profile.c_rate_default.constraint_mode(0);
     profile.c_spread.constraint_mode(1);
-    randomized(profile.randomize(), "error profile");
+    if (!profile.randomize()) fail("error profile failed to randomize");
     profile.c_spread.constraint_mode(0);
-    progress($sformatf("%s: %s; %s; %s", env.side_name[s], traffic.describe(), sink.describe(),
-                       profile.describe()));
+    progress(
+        $sformatf(
+        "%s: %s; %s; %s", env.side_name[s], traffic.describe(), sink.describe(), profile.describe()
+        ));
   endfunction
 
   // Damage order of one phase
@@ -63,27 +65,30 @@ class pal_test_random extends pal_test_base;
     err_kind_e what;
     int from;
     order = new();
-    what = phase.kind;
-    from = phase.burst_side;
+    what  = phase.kind;
+    from  = phase.burst_side;
     case (what)
       ERR_BURST:
-      randomized(order.randomize() with {
-                   kind == ERR_BURST;
-                   side == from;
-                   count == 3;
-                 }, "burst");
+      if (!order.randomize() with {
+            kind == ERR_BURST;
+            side == from;
+            count == 3;
+          })
+        fail("burst failed to randomize");
       ERR_TYPE, ERR_CLASS, ERR_EOP:
-      randomized(order.randomize() with {
-                   kind == what;
-                   side == 0;
-                   count == 2;
-                 }, "header damage");
+      if (!order.randomize() with {
+            kind == what;
+            side == 0;
+            count == 2;
+          })
+        fail("header damage failed to randomize");
       default:
-      randomized(order.randomize() with {
-                   kind == what;
-                   side == 1;
-                   count == 2;
-                 }, "header damage");
+      if (!order.randomize() with {
+            kind == what;
+            side == 1;
+            count == 2;
+          })
+        fail("header damage failed to randomize");
     endcase
     progress(order.describe());
     env.chan.inject(order);
@@ -97,12 +102,20 @@ class pal_test_random extends pal_test_base;
     regs_b = env.regs[1];
     regs_a.c_default_quantum.constraint_mode(0);
     regs_a.c_default_alpha.constraint_mode(0);
-    randomized(regs_a.randomize() with {foreach (quantum[c]) quantum[c] inside {[1 : 31]};},
-               "registers of A");
+    if (!regs_a.randomize() with {
+          foreach (quantum[c])
+          quantum[c] inside {[1 : 31]};
+        })
+      fail("registers of A failed to randomize");
     regs_b.c_default_replay_timer.constraint_mode(0);
-    randomized(regs_b.randomize() with {replay_timer inside {[200 : 999]};}, "registers of B");
-    progress($sformatf("QUANTUM %p and ALPHA %p at A, REPLAY_TIMER %0d at B", regs_a.quantum,
-                       regs_a.alpha, regs_b.replay_timer));
+    if (!regs_b.randomize() with {replay_timer inside {[200 : 999]};})
+      fail("registers of B failed to randomize");
+    progress($sformatf(
+             "QUANTUM %p and ALPHA %p at A, REPLAY_TIMER %0d at B",
+             regs_a.quantum,
+             regs_a.alpha,
+             regs_b.replay_timer
+             ));
     env.apply_regs(0);
     env.apply_regs(1);
   endtask
@@ -114,7 +127,7 @@ class pal_test_random extends pal_test_base;
       err_kind_e what;
       what = kinds[k%6];
       for (int s = 0; s < SIDES; s++) draw_side(s);
-      randomized(phase.randomize() with {kind == what;}, "phase");
+      if (!phase.randomize() with {kind == what;}) fail("phase failed to randomize");
       progress($sformatf("phase %0d, damage %s", k, phase.kind.name()));
       draw_damage(phase);
       if (phase.retune) retune();

@@ -24,8 +24,7 @@ class pal_test_regs extends pal_test_base;
   endfunction
 
   // Write a value, read back what the specification keeps, restore
-  task write_expect(int s, bit [11:0] addr, bit [31:0] value, bit [31:0] want,
-                    bit [31:0] restore);
+  task write_expect(int s, bit [11:0] addr, bit [31:0] value, bit [31:0] want, bit [31:0] restore);
     env.apb[s].write(addr, value);
     env.apb[s].expect_value(addr, want);
     env.apb[s].write(addr, restore);
@@ -142,11 +141,15 @@ class pal_test_regs extends pal_test_base;
       cycles(20 + k);
       apb.read_counter(PAL_CNT_FLIT_SENT, value);
       flits = env.chan.tx_flits[0] - flits;
-      progress($sformatf("FLIT_SENT %0d before the clear, %0d after, %0d flits seen since",
-                         count_before, value, flits));
+      progress($sformatf(
+               "FLIT_SENT %0d before the clear, %0d after, %0d flits seen since",
+               count_before,
+               value,
+               flits
+               ));
       if (value > flits + 1 || value + 1 < flits)
-        fail($sformatf("A FLIT_SENT reads %0d after a clear, %0d flits were sent since", value,
-                       flits));
+        fail($sformatf(
+             "A FLIT_SENT reads %0d after a clear, %0d flits were sent since", value, flits));
       else env.cov.hit(CP_COUNTER_CLEAR_BUSY);
       cycles(7);
     end

@@ -81,8 +81,12 @@ class pal_test_goodput extends pal_test_base;
     load(1, 100, 8);
     cycles(2000);
     measure_goodput(1, GOODPUT_CYCLES, percent);
-    progress($sformatf("goodput at B's egress %0.2f%% over %0d cycles (target %0.1f%%)", percent,
-                       GOODPUT_CYCLES, GOODPUT_TARGET));
+    progress($sformatf(
+             "goodput at B's egress %0.2f%% over %0d cycles (target %0.1f%%)",
+             percent,
+             GOODPUT_CYCLES,
+             GOODPUT_TARGET
+             ));
     if (percent < GOODPUT_TARGET)
       fail($sformatf("goodput %0.2f%% below %0.1f%%", percent, GOODPUT_TARGET));
     drain();
@@ -108,7 +112,7 @@ class pal_test_latency extends pal_test_base;
     pal_phy_channel chan;
     mon_a = env.mon[0];
     mon_b = env.mon[1];
-    chan = env.chan;
+    chan  = env.chan;
     load(0, 0);
     load(1, 0);
     tx_worst = 0;
@@ -122,14 +126,16 @@ class pal_test_latency extends pal_test_base;
       int rx_latency;
       c = trial % PAL_LOSSLESS;
       if (trial == 8) begin
-        randomized(env.regs[0].randomize() with {
-                     refresh == 37;
-                     coal_bound == 3;
-                   }, "registers of A");
-        randomized(env.regs[1].randomize() with {
-                     refresh == 37;
-                     coal_bound == 3;
-                   }, "registers of B");
+        if (!env.regs[0].randomize() with {
+              refresh == 37;
+              coal_bound == 3;
+            })
+          fail("registers of A failed to randomize");
+        if (!env.regs[1].randomize() with {
+              refresh == 37;
+              coal_bound == 3;
+            })
+          fail("registers of B failed to randomize");
         env.apply_regs(0);
         env.apply_regs(1);
         progress("refresh and coalescing timers shortened so control flits meet data flits");
@@ -148,14 +154,22 @@ class pal_test_latency extends pal_test_base;
       tx_latency = chan.data_start_cycle[0] - mon_a.ingress_cycle;
       // The beat is presented one edge before the edge that first samples it
       rx_latency = mon_b.egress_rise_cycle - 1 - chan.rx_data_end_cycle;
-      progress($sformatf("class %0d: ingress to PHY %0d cycles, last PHY beat to egress %0d cycles",
-                         c, tx_latency, rx_latency));
+      progress($sformatf(
+               "class %0d: ingress to PHY %0d cycles, last PHY beat to egress %0d cycles",
+               c,
+               tx_latency,
+               rx_latency
+               ));
       if (tx_latency > tx_worst) tx_worst = tx_latency;
       if (rx_latency > rx_worst) rx_worst = rx_latency;
     end
     progress($sformatf(
              "worst ingress to PHY %0d cycles (limit %0d), last PHY beat to egress %0d (limit %0d)",
-             tx_worst, TX_LATENCY_MAX, rx_worst, RX_LATENCY_MAX));
+             tx_worst,
+             TX_LATENCY_MAX,
+             rx_worst,
+             RX_LATENCY_MAX
+             ));
     if (tx_worst > TX_LATENCY_MAX) fail($sformatf("ingress to PHY latency %0d cycles", tx_worst));
     if (rx_worst > RX_LATENCY_MAX) fail($sformatf("PHY to egress latency %0d cycles", rx_worst));
     for (int c = 0; c < PAL_CLASSES; c++) env.drv[0].allow_packets(c, -1);
@@ -187,11 +201,19 @@ class pal_test_errors extends pal_test_base;
     measure_goodput(1, GOODPUT_CYCLES, noisy);
     progress($sformatf(
              "goodput at 1 flit error in 100: %0.2f%%, %0.1f%% of error-free (target %0.0f%%), %0d and %0d flits hit",
-             noisy, 100.0 * noisy / clean, 100.0 * ERROR_RATIO_TARGET, env.chan.flips[0],
-             env.chan.flips[1]));
+             noisy,
+             100.0 * noisy / clean,
+             100.0 * ERROR_RATIO_TARGET,
+             env.chan.flips[0],
+             env.chan.flips[1]
+             ));
     if (noisy < ERROR_RATIO_TARGET * clean)
-      fail($sformatf("goodput with errors %0.2f%% is below %0.0f%% of %0.2f%%", noisy,
-                     100.0 * ERROR_RATIO_TARGET, clean));
+      fail($sformatf(
+           "goodput with errors %0.2f%% is below %0.0f%% of %0.2f%%",
+           noisy,
+           100.0 * ERROR_RATIO_TARGET,
+           clean
+           ));
     drain();
     check_counters(0);
     check_counters(1);
@@ -213,13 +235,14 @@ class pal_test_xoff_beats extends pal_test_base;
     sink = env.drv[s].sink;
     sink.c_ready_default.constraint_mode(0);
     sink.c_xoff_default.constraint_mode(0);
-    randomized(sink.randomize() with {
-                 ready_pct == percent;
-                 xoff_mode == XOFF_TOGGLE;
-                 xoff_classes == classes;
-                 period_min == 10;
-                 period_max == 40;
-               }, "sink");
+    if (!sink.randomize() with {
+          ready_pct == percent;
+          xoff_mode == XOFF_TOGGLE;
+          xoff_classes == classes;
+          period_min == 10;
+          period_max == 40;
+        })
+      fail("sink failed to randomize");
     env.drv[s].apply_sink();
   endfunction
 
@@ -231,8 +254,12 @@ class pal_test_xoff_beats extends pal_test_base;
     while (env.drv[0].xoff_changes < CHANGES || env.drv[1].xoff_changes < CHANGES) cycles(1);
     xoff(0, 0);
     xoff(1, 0);
-    progress($sformatf("at most %0d and %0d beats followed a sampled XOFF (limit %0d)",
-                       env.mon[0].xoff_follow_max, env.mon[1].xoff_follow_max, XOFF_BEATS_MAX));
+    progress($sformatf(
+             "at most %0d and %0d beats followed a sampled XOFF (limit %0d)",
+             env.mon[0].xoff_follow_max,
+             env.mon[1].xoff_follow_max,
+             XOFF_BEATS_MAX
+             ));
     drain();
   endtask
 endclass
@@ -247,8 +274,8 @@ class pal_test_oversize extends pal_test_base;
   virtual task body();
     int value;
     int drops;
-    randomized(env.regs[0].randomize() with {be_max == 4;}, "registers of A");
-    randomized(env.regs[1].randomize() with {be_max == 1;}, "registers of B");
+    if (!env.regs[0].randomize() with {be_max == 4;}) fail("registers of A failed to randomize");
+    if (!env.regs[1].randomize() with {be_max == 1;}) fail("registers of B failed to randomize");
     env.apply_regs(0);
     env.apply_regs(1);
     progress("BE_MAX 4 at A and 1 at B, best-effort packets of up to 10 cells");
@@ -263,14 +290,19 @@ class pal_test_oversize extends pal_test_base;
     for (int s = 0; s < SIDES; s++) begin
       env.apb[s].read_counter(PAL_CNT_BE_DROP, drops);
       env.apb[s].read_counter(PAL_CNT_OVERSIZE, value);
-      progress($sformatf("%s OVERSIZE %0d, expected %0d, BE_DROP %0d", env.side_name[s], value,
-                         env.sb[s].oversize_packets, drops));
+      progress($sformatf(
+               "%s OVERSIZE %0d, expected %0d, BE_DROP %0d",
+               env.side_name[s],
+               value,
+               env.sb[s].oversize_packets,
+               drops
+               ));
       if (drops != 0)
-        fail($sformatf("%s dropped %0d best-effort packets with an empty pool", env.side_name[s],
-                       drops));
+        fail($sformatf(
+             "%s dropped %0d best-effort packets with an empty pool", env.side_name[s], drops));
       if (value != env.sb[s].oversize_packets)
-        fail($sformatf("%s OVERSIZE %0d, expected %0d", env.side_name[s], value,
-                       env.sb[s].oversize_packets));
+        fail($sformatf(
+             "%s OVERSIZE %0d, expected %0d", env.side_name[s], value, env.sb[s].oversize_packets));
       if (env.sb[s].oversize_packets > 0) env.cov.hit(CP_OVERSIZE);
       check_counters(s);
     end
