@@ -202,7 +202,8 @@ of the RTL (``dv/gls/files.f``). The RTL checkers are not bound, because they
 name signals inside the design. It passes when the test prints its PASS line
 and the simulator exits without error.
 
-The reset run (``dv/gls/reset_x.sv``) connects two netlist bridges through a
+The reset run (``dv/gls/reset_x.sv``) connects two netlist bridges, wired
+by the same ``dv/top/pal_bridge_pair.sv`` as the top-level bench, through a
 short channel and drives every input to a known value from time 0. It holds
 ``rst_n`` low for 8 cycles, keeps the link down for 300 cycles after the
 release, then raises ``phy_link_up``, reads STATUS over APB until both sides

@@ -1,88 +1,229 @@
 Test plan
 =========
 
-The top-level testbench (``dv/top/tb.sv``) joins two bridges, A and B, back
-to back through a channel model with 16 cycles of delay in each direction.
-It drives them only at their ports and judges them against a
-transaction-level model of the link that was written from the interface
-specification (``doc/interface.rst``), never from the RTL. Every test is
-one run of the same testbench, chosen with the plusarg ``+test=NAME`` and
-run with a fixed seed.
+The top-level testbench joins two bridges, A and B, back to back through a
+channel model with 16 cycles of delay in each direction. It drives them
+only at their ports and judges them against a transaction-level model of
+the link that was written from the interface specification
+(``doc/interface.rst``), never from the RTL. The testbench is built from
+SystemVerilog classes over virtual interfaces. Every test is a class, chosen
+with the plusarg ``+test=NAME`` and run with a fixed seed.
 
 Running a test
 --------------
 
 Compile ``dv/top/files.f`` with ``dv/c/pal_dpi.c``, link zlib, name ``tb``
-as the top and pass ``+test=NAME``. The simulator's own command line is
-given in ``tools/``. Every test here was run with seed 1. A test prints its
-progress with the cycle number, ends with a line ``NAME: PASS`` or
-``NAME: FAIL`` and calls ``$fatal`` on failure. A watchdog ends a test that
-is still running at cycle 400,000 as a failure. Add ``+trace`` to print
-every flit sent and received, the receiver model's verdict on it and
-every egress beat.
+as the top and pass ``+test=NAME``. ``make top-NAME`` does this with the
+seeds of the Makefile, and the simulator's own command line is given in
+``tools/``. A test prints its progress with the cycle number, ends with a
+line ``NAME: PASS`` or ``NAME: FAIL`` and calls ``$fatal`` on failure. A
+watchdog ends a test that is still running at cycle 400,000 as a failure.
+Add ``+trace`` to print every flit sent and received, the receiver model's
+verdict on it and every egress beat.
 
-The same testbench builds in Verilator 5.052 with ``--binary --timing
---assert`` (link zlib with ``-LDFLAGS -lz``) and runs every test there.
-Verilator keeps one copy of the state of ``$past``, ``$rose``, ``$stable``
-and ``|=>`` for all instances of a generate loop, so the per-side
-assertions in ``tb.sv`` compare the sampled ports with registered copies
-of the previous cycle instead. The testbench state that the assertions
-read (expected cells, XOFF beat counts, die credits) is copied at the
-falling edge, so both simulators sample it the same way.
+The same files build in Verilator 5.052 with ``--binary --timing
+--assert`` (link zlib with ``-LDFLAGS -lz``), which is how ``make
+coverage-NAME`` runs them. Verilator stops a test at its first ``$error``,
+so a failing test there shows only its first failure. Verilator keeps one
+copy of the state of ``$past``, ``$rose``, ``$stable`` and ``|=>`` for all
+instances of a generate loop, so the per-side assertions in ``tb.sv``
+compare the sampled ports with registered copies of the previous cycle
+instead. The bench state that the assertions read (expected cells, XOFF
+beat counts, die credits) is copied at the falling edge, so both
+simulators sample it the same way.
 
 ``random_init`` starts both bridges out of reset from a random register
 and memory state (the simulator's random two-state start, set for this
 test in ``tools/tools.mk``), runs them for 50 cycles with the bound
 checkers off and then resets them. The PHY model ignores a retrain request
 until the first reset, because before it the request is random state.
-Start seeds 1 to 5, 7 and 9 were run and pass; the suite uses 7. Under
-Verilator the start state is zero unless ``--x-initial unique`` and
+Under Verilator the start state is zero unless ``--x-initial unique`` and
 ``+verilator+rand+reset+2`` are given, which the coverage runs do not.
 
 Testbench
 ---------
 
+The files are laid out as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``dv/top/tb.sv``
+     - Clock, interfaces, the two bridges, the bench-level assertions and
+       the main sequence: build the environment, make the test named by
+       ``+test``, reset, run the test body under the watchdog, report.
+   * - ``dv/top/pal_bridge_pair.sv``
+     - The two bridges and their port arrays. The gate-level reset check
+       (``dv/gls/reset_x.sv``) uses the same module.
+   * - ``dv/top/pal_tb_if.sv``
+     - Interfaces per bridge: die side (reset, ingress, die credits,
+       egress, XOFF), PHY side and APB with the interrupt, and one for the
+       clock and cycle count.
+   * - ``dv/env/``
+     - Package ``pal_env_pkg``: transactions, configurations, components,
+       coverage and the environment, one include file each.
+   * - ``dv/tests/``
+     - Package ``pal_tests_pkg``: the base test, one class per test and
+       ``pal_make_test``, which makes a test from its name.
+   * - ``dv/model/pal_link_pkg.sv``
+     - Link model. Encodes and decodes flits, computes both CRCs with zlib
+       over DPI-C, follows each side's link state and session tags, and
+       runs the receive checks in the specified order on every flit that
+       reaches a receive port. It keeps the sender's ledger (cells sent
+       and last total received per class), the sender's oldest and next
+       numbers, and the cells each receiver accepted, class by class.
+   * - ``dv/top/pal_top_pkg.sv``
+     - Scoreboard. Tracks every packet from ingress to the far egress, per
+       direction and class. Each cell carries its class, packet number,
+       cell number and random bytes.
+
+Components
+~~~~~~~~~~
+
+The environment (``pal_env``) builds one of each component below per
+bridge, and one PHY and channel model between them. At each rising edge it
+runs the die side of each bridge in a fixed order: reset agent, monitor,
+driver, APB agent. The PHY and channel model runs as a thread of its own.
+The monitors and the channel feed the link model, the scoreboards and the
+coverage. Tests call neither the model nor the scoreboards, apart from
+reading their counts.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
-   * - Part
+   * - Class
      - What it does
-   * - Channel
-     - Delays every PHY beat by 16 cycles. It flips single bits at a
-       programmable flit error rate, corrupts a burst of flits, drops a
-       chosen flit, and rewrites header or credit fields of a chosen flit
-       with both CRCs recomputed, so that the header checks are reached.
-       Beats in flight are lost while ``phy_link_up`` is low.
-   * - PHY model
-     - Holds ``phy_link_up`` at both ends. On ``phy_retrain_req`` it drops
-       the link at both ends, raises ``phy_retrain_ack`` at the requester,
-       keeps it high for a programmable training time of up to 2,000
-       cycles and then raises the link again. Tests can also drop the
-       link without a request.
-   * - Die models
-     - A source per side sends lossless classes 0 to 5 only against die
-       credits and floods best-effort classes 6 and 7 at set rates and
-       packet lengths. A sink per side applies random ``m_axis_tready``
-       backpressure and per-class ``m_xoff``. After a bridge reset the
-       die zeroes its credits, drops its open ingress packets and
-       discards its open egress packets, as the specification requires.
-   * - APB master
-     - Runs setup and access phases, checks ``pslverr`` against the
-       expected response and can place an access in the first cycle
-       after a reset.
-   * - Link model
-     - ``dv/model/pal_link_pkg.sv``. Encodes and decodes flits, computes
-       both CRCs with zlib over DPI-C, follows each side's link state and
-       session tags, and runs the receive checks in the specified order
-       on every flit that reaches a receive port. It keeps the sender's
-       ledger (cells sent and last total received per class), the
-       sender's oldest and next numbers, and the cells each receiver
-       accepted, class by class.
-   * - Scoreboard
-     - ``dv/top/pal_top_pkg.sv``. Tracks every packet from ingress to the
-       far egress, per direction and class. Each cell carries its class,
-       packet number, cell number and random bytes.
+   * - ``pal_die_driver``
+     - The die's source and sink. It keeps the die credits it was given
+       and starts a packet of a class when the class is chosen, drawing a
+       ``pal_packet_item``. Lossless classes 0 to 5 send only against
+       credits unless the traffic configuration says otherwise. Which
+       class presents a beat, whether a started packet continues in a
+       cycle, and ``m_axis_tready`` are drawn per cycle with ``$urandom``.
+       It drives ``m_xoff`` as held by the test or toggled at random by the
+       sink configuration. After a bridge reset the die zeroes its
+       credits, drops its open ingress packets and discards its open
+       egress packets, as the specification requires.
+   * - ``pal_die_monitor``
+     - Watches die credits, ingress, egress and XOFF. It hands every
+       ingress beat and egress beat to the scoreboard of its direction,
+       compares each egress cell with the cells the receiver model
+       accepted, counts beats taken without an outstanding credit, and
+       checks the credited hold-off and the XOFF beat bound.
+   * - ``pal_reset_agent``
+     - Holds a bridge in reset for a number of cycles, releases it between
+       clock edges and marks the first cycle after, in which the driver
+       and the APB agent place their accesses.
+   * - ``pal_apb_agent``
+     - Runs setup and access phases from a queue, checks ``pslverr``
+       against the expected response and offers register reads, writes,
+       counter reads and the link state.
+   * - ``pal_phy_channel``
+     - Holds ``phy_link_up`` at both ends and delays every beat by 16
+       cycles. On ``phy_retrain_req`` it drops the link at both ends,
+       raises ``phy_retrain_ack`` at the requester, keeps it high for a
+       training time of up to 2,000 cycles and then raises the link again.
+       Tests can also drop the link without a request. It assembles the
+       flits at both ports, hands them to the link model, and applies the
+       damage orders and the random bit errors. Beats in flight are lost
+       while ``phy_link_up`` is low.
+   * - ``pal_coverage``
+     - The covergroups below and the count of each cover point.
+
+Transactions
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Random fields and constraints
+   * - ``pal_packet_item``
+     - ``cls``, ``len`` (1 to the class's maximum from the traffic
+       configuration), ``gap`` (idle cycles the class leaves after the
+       packet, up to the configured maximum) and ``oversize``, which holds
+       exactly when a best-effort packet is longer than BE_MAX. The driver
+       pins ``cls`` with an inline constraint. ``post_randomize`` sizes the
+       payload and fills each cell with its tag and random bytes.
+   * - ``pal_chan_error``
+     - ``kind`` (single bit flip of a picked flit, burst of 8 bit flips on
+       each of the next flits, dropped flit, header type, ACK, credit
+       field beyond the allocation, class or EOP mask rewritten with both
+       CRCs recomputed), the sending ``side``, which flits it picks, how
+       many (or every match until disarmed) and the arguments of the pick
+       (sequence range, credit class, active bit of an INIT_ACK).
+       Constraints tie each header kind to a pick that reaches its check.
+
+Configurations
+~~~~~~~~~~~~~~
+
+Each configuration object is randomized once per test or per phase, and a
+test narrows it with ``randomize() with``. Soft constraints hold the reset
+values or the idle profile, so a test names only what it changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Fields
+   * - ``pal_traffic_cfg``
+     - Per class: offered load in percent and maximum packet length; the
+       largest gap after a packet; lossless classes sent without credit.
+       A draw changes only the classes it frees, and the credit behaviour
+       only when asked.
+   * - ``pal_sink_cfg``
+     - ``m_axis_tready`` percentage, XOFF held at a mask or toggled on a
+       set of classes every ``period_min`` to ``period_max`` cycles.
+   * - ``pal_error_cfg``
+     - Random bit errors in one direction, one flit in ``flip_rate``.
+   * - ``pal_reg_cfg``
+     - Every writable register within its legal range: BE_MAX, WINDOW,
+       the timers, REPLAY_THRESH, RETRAIN_LIMIT, RETRAIN_TIMEOUT,
+       IRQ_ENABLE and per class MIN, ALPHA, CREDIT_CAP, QUANTUM, RX_ALLOC
+       (summing to at most 1,024) and CREDIT_LIMIT. ``apply_regs`` writes
+       the fields that changed, lowering receive allocations before it
+       raises any, and updates the model's copies of CREDIT_LIMIT,
+       RETRAIN_LIMIT, RETRAIN_TIMEOUT and the scoreboard's BE_MAX.
+   * - ``pal_random_phase``
+     - Damage kind, burst side and whether the phase retunes registers
+       (one phase in four), for ``random``.
+
+The ``dist`` constraints of the traffic, sink and error configurations
+sit in a block ``c_spread`` that is off unless the random test turns it
+on for a free draw. Verilator picks a ``dist`` bucket before it solves, so
+a ``dist`` next to a pinned value can make the draw fail there.
+
+Verilator solves ``randomize()`` with an SMT solver, at a few milliseconds
+a call, so the bench randomizes configurations, packets and damage orders
+and keeps per-beat choices on ``$urandom``.
+
+Covergroups
+~~~~~~~~~~~
+
+``pal_coverage`` holds three covergroups. ``cg_events`` has one bin per
+cover point of the table below, named exactly as there, because the
+coverage flow finds the points by name. ``cg_packets`` crosses the class
+of each ingress packet with its length (1, 2 to 4, 5 to 9, 10 or more
+cells) and is sampled by the die monitor at TLAST. ``cg_errors`` crosses
+the kind of each damage the channel applies with the link state of the
+receiving side in the model, and is sampled by the channel. The two
+crosses are reported at the end of a test as the number of their bins
+reached, and no test requires them.
+
+Test classes
+~~~~~~~~~~~~
+
+Every test extends ``pal_test_base``, which holds the environment, the
+cover points the test must reach (``need``), whether the link is brought
+up before the body (``needs_link``) and the helpers the tests share. To add
+a test, write a class with a constructor and a ``body`` task, add its name
+to ``pal_make_test`` and to ``TOP_TESTS`` in the Makefile.
 
 Checks that are always on
 -------------------------
@@ -163,9 +304,13 @@ Tests
      - First data flit of each side within 8 cycles of the edge that
        samples ``phy_link_up`` high. RETRAIN counter 1. No lossless loss.
    * - ``random``
-     - Twelve phases of random rates, packet lengths, backpressure, XOFF,
-       bit errors, bursts and every kind of header corruption, with
-       QUANTUM, ALPHA and REPLAY_TIMER changed within their ranges.
+     - Twelve phases. Each draws the traffic, sink and error
+       configurations of both sides with their ``dist`` spread (loads,
+       packet lengths up to 32 cells, gaps, backpressure, a held XOFF
+       mask, bit errors in half the draws), one damage order in turn
+       (burst, header type, ACK, class, EOP mask, credit beyond the
+       allocation) and, in one phase in four, QUANTUM and ALPHA of A and
+       REPLAY_TIMER of B within their ranges.
      - Each header check is reached.
    * - ``reset_a``, ``reset_b``
      - One bridge held in reset for 20 cycles in mid-traffic. In the first
@@ -206,8 +351,9 @@ Tests
      - Other classes deliver at least 1,000 beats in 3,000 cycles while
        class 0 is out of credit with a partly sent cell.
    * - ``xoff_beats``
-     - Random XOFF on every class every 10 to 40 cycles, with TREADY at
-       50% and 60%.
+     - XOFF toggled at random every 10 to 40 cycles, 200 times on every
+       class at B and on classes 0 to 3 at A, with TREADY at 50% at B and
+       60% at A.
      - The XOFF beat bound.
    * - ``init_overlap``
      - Software re-init of A, then of B 36 cycles later.
@@ -315,10 +461,11 @@ Tests
 Cover points
 ------------
 
-The testbench samples one covergroup (``cg_events``) with one named bin
-per cover point, named as in the table, and prints the points reached at
-the end of each test. A test fails
-when it does not reach the points listed for it.
+``cg_events`` has one bin per cover point, named as in the table. The
+monitors and the channel sample the points they can see at the ports, and
+a test samples the points that mark a state of its own scenario (for
+example ``CP_BE_FLOOD_AT_MIN``). Each test prints the points reached at
+the end, and fails when it does not reach the points listed for it.
 
 .. list-table::
    :header-rows: 1
@@ -409,9 +556,10 @@ when it does not reach the points listed for it.
 Status
 ------
 
-Every test was run with seed 1 in the simulator, and ``random`` also with
-seeds 2, 3 and 4 (``SEEDS_random`` in the Makefile). The figures below come
-from one run of ``make top-goodput top-latency top-errors top-retrain``.
+Every top-level test was run with seed 1 in the simulator and passes, and
+``random`` also with seeds 2 to 8 (``SEEDS_random`` in the Makefile). The
+figures below come from those runs (``make top-goodput top-latency
+top-errors top-retrain`` runs the same).
 
 .. list-table::
    :header-rows: 1
@@ -423,11 +571,11 @@ from one run of ``make top-goodput top-latency top-errors top-retrain``.
      - Make target
    * - Goodput at B's egress
      - 92%
-     - 93.7%
+     - 93.70%
      - ``top-goodput``
    * - Worst ingress to PHY latency
      - 12 cycles
-     - 11 cycles
+     - 10 cycles
      - ``top-latency``
    * - Worst PHY to egress latency
      - 14 cycles
@@ -435,21 +583,23 @@ from one run of ``make top-goodput top-latency top-errors top-retrain``.
      - ``top-latency``
    * - Goodput at 1 flit error in 100, of the error-free figure
      - 75%
-     - 76.3%
+     - 84.2%
      - ``top-errors``
    * - First replayed flit after link-up (A, B)
      - 8 cycles
-     - 7, 8 cycles
+     - 8, 8 cycles
      - ``top-retrain``
 
-``make test`` runs the unit tests and all 30 top-level tests in about a
-minute and a half on 8 cores. ``model_m1_link_drop`` and
-``model_m2_reset_reuse`` fail, because TAGS.PEER_VALID reads zero in ACTIVE
-on both bridges. Every other check of those two tests passes in the
-simulator. In Verilator, ``model_m3_dup_ack``, ``model_m4_late_ack`` and
-``smoke`` pass, and the other two stop at the first PEER_VALID error, so
-their later checks were not reached there. The other 25 tests were not
-rerun in Verilator after these additions.
+The latency test waits a random 200 to 349 cycles before each of its
+sixteen cells, so its worst case depends on the seed and the stimulus. The
+task-based bench that this one replaced measured 11 cycles from ingress to
+PHY at seed 1.
+
+Every test also ran in Verilator with seed 1, and ``random`` with seeds 1
+and 2, all passing, built as ``make coverage-NAME`` builds it. There the
+runs took from 11 s (``model_m3_dup_ack``) to 146 s
+(``dup_class_mismatch``) each on a shared, heavily loaded machine, most of
+it in the solver.
 
 Limits of the testbench
 -----------------------
@@ -504,4 +654,16 @@ or are not made:
 * ``model_m2_reset_reuse`` keeps B idle, because B's LOST_CELLS can be
   predicted exactly only when no flit of B's can be in its packer at the
   flush.
+* The die credit check compares the credits the die holds with CREDIT_CAP
+  at its reset value, or a higher value once a configuration writes one,
+  because a lowered cap leaves the credits already issued outstanding.
+* WINDOW and RX_ALLOC are not copied into the model when they are written.
+  ``window_full`` sets the model's window once the flits sent under the
+  old one are acked.
+* Under Verilator the packet draws are less varied than in the simulator.
+  In a stand-alone check of 300 draws of a length from 1 to 8 with the same
+  constraints, Verilator returned 8 in 150 of them, with z3 and with Yices
+  alike.
+* The crosses of ``cg_packets`` and ``cg_errors`` are reported and not
+  required by any test.
 * Line and branch coverage is collected outside this testbench.
