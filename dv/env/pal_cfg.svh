@@ -187,7 +187,7 @@ class pal_reg_cfg;
   rand int retrain_limit;
   rand int retrain_timeout;
   rand int irq_enable;
-  rand int min[PAL_CLASSES];
+  rand int minimum[PAL_CLASSES];
   rand int alpha[PAL_CLASSES];
   rand int credit_cap[PAL_CLASSES];
   rand int quantum[PAL_CLASSES];
@@ -204,8 +204,8 @@ class pal_reg_cfg;
     retrain_limit inside {[0 : 255]};
     retrain_timeout inside {[1 : 20'hF_FFFF]};
     irq_enable inside {[0 : 31]};
-    foreach (min[c]) {
-      min[c] inside {[0 : 2048]};
+    foreach (minimum[c]) {
+      minimum[c] inside {[0 : 2048]};
       alpha[c] inside {[0 : 7]};
       credit_cap[c] inside {[0 : 4095]};
       quantum[c] inside {[1 : 255]};
@@ -225,8 +225,8 @@ class pal_reg_cfg;
     soft retrain_limit == PAL_RST_RETRAIN_LIMIT;
     soft retrain_timeout == PAL_RST_RETRAIN_TIMEOUT;
     soft irq_enable == 0;
-    foreach (min[c]) {
-      soft min[c] == PAL_RST_MIN;
+    foreach (minimum[c]) {
+      soft minimum[c] == PAL_RST_MIN;
       soft credit_cap[c] == PAL_RST_CREDIT_CAP;
       soft rx_alloc[c] == PAL_RST_RX_ALLOC;
       soft credit_limit[c] == PAL_RST_CREDIT_LIMIT;
@@ -250,8 +250,8 @@ class pal_reg_cfg;
     retrain_limit = PAL_RST_RETRAIN_LIMIT;
     retrain_timeout = PAL_RST_RETRAIN_TIMEOUT;
     irq_enable = 0;
-    foreach (min[c]) begin
-      min[c] = PAL_RST_MIN;
+    foreach (minimum[c]) begin
+      minimum[c] = PAL_RST_MIN;
       alpha[c] = PAL_RST_ALPHA;
       credit_cap[c] = PAL_RST_CREDIT_CAP;
       quantum[c] = PAL_RST_QUANTUM;
@@ -271,7 +271,7 @@ class pal_reg_cfg;
     other.retrain_limit = retrain_limit;
     other.retrain_timeout = retrain_timeout;
     other.irq_enable = irq_enable;
-    other.min = min;
+    other.minimum = minimum;
     other.alpha = alpha;
     other.credit_cap = credit_cap;
     other.quantum = quantum;

@@ -139,17 +139,32 @@ class pal_env;
       head = '0;
       head[PAL_SLOT_BITS-1:0] = model[s].flush_head[c];
       if (trace)
-        $display("[%0d] %s flush: class %0d sent %0d slots, acked %0d, last cell started packet %0d cell %0d",
-                 now(), side_name[s], c, model[s].stream_sent[c], model[s].stream_acked[c],
-                 cell_id(head), cell_index(head));
+        $display(
+            "[%0d] %s flush: class %0d sent %0d slots, acked %0d, last cell started packet %0d cell %0d",
+            now(),
+            side_name[s],
+            c,
+            model[s].stream_sent[c],
+            model[s].stream_acked[c],
+            cell_id(
+                head
+            ),
+            cell_index(
+                head
+            )
+        );
       if (sb[s].every_id.exists(cell_id(head))) begin
         lost_open_packet[s].push_back(sb[s].every_id[cell_id(head)]);
         lost_open_index[s].push_back(cell_index(head));
       end
     end
     if (trace)
-      $display("[%0d] %s flush frees %0d cells held by unacked flits", now(), side_name[s],
-               model[s].flush_lost);
+      $display(
+          "[%0d] %s flush frees %0d cells held by unacked flits",
+          now(),
+          side_name[s],
+          model[s].flush_lost
+      );
   endfunction
 
   function int lost_expected(int s);
@@ -159,9 +174,14 @@ class pal_env;
       int rest;
       rest = lost_open_packet[s][i].cells.size() - 1 - lost_open_index[s][i];
       if (trace)
-        $display("%s flush: packet %0d class %0d has %0d cells, %0d after the last one started",
-                 side_name[s], lost_open_packet[s][i].id, lost_open_packet[s][i].cls,
-                 lost_open_packet[s][i].cells.size(), rest);
+        $display(
+            "%s flush: packet %0d class %0d has %0d cells, %0d after the last one started",
+            side_name[s],
+            lost_open_packet[s][i].id,
+            lost_open_packet[s][i].cls,
+            lost_open_packet[s][i].cells.size(),
+            rest
+        );
       if (rest > 0) begin
         n += rest;
         cov.hit(CP_LOST_OPEN_PACKET);
@@ -208,7 +228,7 @@ class pal_env;
     for (int c = 0; c < PAL_CLASSES; c++) begin
       bit [11:0] offset;
       offset = 12'(4 * c);
-      if (want.min[c] != have.min[c]) apb[s].write(PAL_REG_MIN + offset, want.min[c]);
+      if (want.minimum[c] != have.minimum[c]) apb[s].write(PAL_REG_MIN + offset, want.minimum[c]);
       if (want.alpha[c] != have.alpha[c]) apb[s].write(PAL_REG_ALPHA + offset, want.alpha[c]);
       if (want.credit_cap[c] != have.credit_cap[c]) begin
         apb[s].write(PAL_REG_CREDIT_CAP + offset, want.credit_cap[c]);
@@ -222,11 +242,11 @@ class pal_env;
       end
     end
     for (int c = 0; c < PAL_CLASSES; c++)
-    if (want.rx_alloc[c] < have.rx_alloc[c])
-      apb[s].write(PAL_REG_RX_ALLOC + 12'(4 * c), want.rx_alloc[c]);
+      if (want.rx_alloc[c] < have.rx_alloc[c])
+        apb[s].write(PAL_REG_RX_ALLOC + 12'(4 * c), want.rx_alloc[c]);
     for (int c = 0; c < PAL_CLASSES; c++)
-    if (want.rx_alloc[c] > have.rx_alloc[c])
-      apb[s].write(PAL_REG_RX_ALLOC + 12'(4 * c), want.rx_alloc[c]);
+      if (want.rx_alloc[c] > have.rx_alloc[c])
+        apb[s].write(PAL_REG_RX_ALLOC + 12'(4 * c), want.rx_alloc[c]);
     written[s] = want.copy();
   endtask
 
@@ -261,5 +281,23 @@ class pal_env;
   // have been acked
   function void model_window(int s, int window);
     model[s].window = window;
+  endfunction
+
+  // Start a new count of the most flits unacked at once
+  function void restart_unacked_peak(int s);
+    model[s].max_unacked = 0;
+  endfunction
+
+  // The bridge reports FAILED that the model did not see enter. Accept it
+  // when the model is one invisible retrain entry short, exactly
+  // RETRAIN_LIMIT retrains without ack progress.
+  function bit accept_failed(int s);
+    if (model[s].state == M_FAILED) return 1;
+    if (model[s].state == M_ACTIVE && model[s].retrains_pending == model[s].retrain_limit) begin
+      model[s].state = M_FAILED;
+      model[s].failed_by_count++;
+      return 1;
+    end
+    return 0;
   endfunction
 endclass

@@ -93,6 +93,11 @@ class pal_phy_channel;
     pick_count[side] = 0;
   endfunction
 
+  // Forget the INIT_ACK echoes that reached a side
+  function void forget_echoes(int side);
+    echoes_since_reset[side].delete();
+  endfunction
+
   function bit pending(int side);
     return armed[side] != null && pick_count[side] != 0;
   endfunction

@@ -369,13 +369,8 @@ class pal_test_base;
       fail($sformatf("%s not FAILED after %0d cycles", env.side_name[s], limit));
       return;
     end
-    if (model.state != M_FAILED) begin
-      if (model.state == M_ACTIVE && model.retrains_pending == model.retrain_limit) begin
-        model.state = M_FAILED;
-        model.failed_by_count++;
-      end else
-        fail($sformatf("%s FAILED where the model is in %s", env.side_name[s], model.state.name()));
-    end
+    if (!env.accept_failed(s))
+      fail($sformatf("%s FAILED where the model is in %s", env.side_name[s], model.state.name()));
   endtask
 
   // Both ends agree on the session tags, and the model knows them

@@ -120,7 +120,8 @@ class pal_test_be_flood_min extends pal_test_base;
     progress($sformatf(
              "class 0 delivered %0d beats during the flood", mon_b.egress_class_beats[0] - mark));
     if (mon_b.egress_class_beats[0] == mark) fail("class 0 starved by the best-effort flood");
-    if (!env.regs[0].randomize() with {min[0] == 1024;}) fail("registers of A failed to randomize");
+    if (!env.regs[0].randomize() with {minimum[0] == 1024;})
+      fail("registers of A failed to randomize");
     env.apply_regs(0);
     env.cov.hit(CP_MIN_RAISED);
     progress("class 0 MIN raised to 1024 during the flood");
@@ -204,7 +205,7 @@ class pal_test_window_full extends pal_test_base;
     set_window(0, 20, 20);
     cycles(300);
     env.model_window(0, 20);
-    env.model[0].max_unacked = 0;
+    env.restart_unacked_peak(0);
     void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
     cycles(600);
     clear_damage(1);

@@ -129,7 +129,7 @@ class pal_test_model_m2_reset_reuse extends pal_test_base;
                offsets[k],
                b_state.name()
                ));
-      chan.echoes_since_reset[0].delete();
+      chan.forget_echoes(0);
       clear_damage(0);
       reset_side(0, 20, 0);
       env.clear_lost(0);
