@@ -66,6 +66,8 @@ class pal_coverage;
       bins CP_DUP_ACK = {CP_DUP_ACK};
       bins CP_ACK_IN_REPLAY = {CP_ACK_IN_REPLAY};
       bins CP_ACK_PASSES_REPLAY = {CP_ACK_PASSES_REPLAY};
+      bins CP_XOFF_BOUND_REACHED = {CP_XOFF_BOUND_REACHED};
+      bins CP_CLASS_STREAK = {CP_CLASS_STREAK};
     }
   endgroup
 

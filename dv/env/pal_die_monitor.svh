@@ -25,6 +25,11 @@ class pal_die_monitor;
   longint egress_rise_cycle;
   bit egress_valid_before;
 
+  // Longest run of one class's beats on consecutive cycles
+  int streak_class;
+  int streak_run;
+  int streak_max;
+
   // Beats that follow a sampled XOFF
   int xoff_follow[PAL_CLASSES];
   int xoff_follow_max;
@@ -39,6 +44,7 @@ class pal_die_monitor;
     this.vif = vif;
     this.apb_vif = apb_vif;
     this.rst = rst;
+    streak_class = -1;
   endfunction
 
   // The bridge is in reset: open packets at its ingress are cut, and the
@@ -52,6 +58,13 @@ class pal_die_monitor;
     credited_wait = 0;
     env.sb[1-side].sink_reset();
     env.update_expect(side);
+  endfunction
+
+  // Measure the longest run of a class's beats from now on, -1 to stop
+  function void watch_streak(int cls);
+    streak_class = cls;
+    streak_run   = 0;
+    if (cls >= 0) streak_max = 0;
   endfunction
 
   // Rise of egress valid, for the latency figure
@@ -152,6 +165,14 @@ class pal_die_monitor;
       env.update_expect(side);
     end
     if (model_grace > 0) model_grace--;
+
+    // Runs of the watched class
+    if (streak_class >= 0) begin
+      if (vif.rst_n && vif.m_tvalid && vif.m_tready && !vif.m_tuser && vif.m_tid == streak_class)
+        streak_run++;
+      else streak_run = 0;
+      if (streak_run > streak_max) streak_max = streak_run;
+    end
 
     // Beats that follow a sampled XOFF
     xoff_follow_now = 0;

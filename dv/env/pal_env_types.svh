@@ -2,7 +2,7 @@
 
 localparam int SIDES = 2;
 localparam int CHAN_DELAY = 16;
-localparam int XOFF_BEATS_MAX = 3;
+localparam int XOFF_BEATS_MAX = PAL_XOFF_BEATS;
 localparam int COAL_LATENCY_MAX = 12;
 localparam int ROUND_TRIP = 2 * (CHAN_DELAY + PAL_FLIT_BEATS);
 localparam int HANDSHAKE_MAX = 8 * PAL_INIT_PERIOD;
@@ -94,6 +94,8 @@ typedef enum int {
   CP_DUP_ACK,
   CP_ACK_IN_REPLAY,
   CP_ACK_PASSES_REPLAY,
+  CP_XOFF_BOUND_REACHED,
+  CP_CLASS_STREAK,
   CP_COUNT
 } cover_e;
 

@@ -13,6 +13,7 @@ package pal_tests_pkg;
   `include "pal_tests_flow.svh"
   `include "pal_tests_regs.svh"
   `include "pal_tests_model.svh"
+  `include "pal_tests_one_class.svh"
 
   // Test by name, null when there is none
   function automatic pal_test_base pal_make_test(string name, pal_env env);
@@ -45,6 +46,8 @@ package pal_tests_pkg;
     pal_test_model_m2_reset_reuse model_m2_reset_reuse;
     pal_test_model_m3_dup_ack model_m3_dup_ack;
     pal_test_model_m4_late_ack model_m4_late_ack;
+    pal_test_goodput_one_class goodput_one_class;
+    pal_test_xoff_one_class xoff_one_class;
     case (name)
       "smoke": begin
         smoke = new(name, env);
@@ -165,6 +168,18 @@ package pal_tests_pkg;
       "model_m4_late_ack": begin
         model_m4_late_ack = new(name, env);
         return model_m4_late_ack;
+      end
+      "goodput_one_class": begin
+        goodput_one_class = new(name, env, 3, 8);
+        return goodput_one_class;
+      end
+      "goodput_one_class_be": begin
+        goodput_one_class = new(name, env, 6, PAL_RST_BE_MAX);
+        return goodput_one_class;
+      end
+      "xoff_one_class": begin
+        xoff_one_class = new(name, env);
+        return xoff_one_class;
       end
       default: return null;
     endcase
