@@ -201,7 +201,11 @@ a ``dist`` next to a pinned value can make the draw fail there.
 
 Verilator solves ``randomize()`` with an SMT solver, at a few milliseconds
 a call, so the bench randomizes configurations, packets and damage orders
-and keeps per-beat choices on ``$urandom``.
+and keeps per-beat choices on ``$urandom``. The Makefile exports
+``VERILATOR_SOLVER`` as Yices (``yices-smt2 --incremental``), which took
+1.9 s for 300 packet draws in a stand-alone check where z3, Verilator's
+default, took 16.1 s on the same loaded machine. A missing solver makes
+every draw fail, and the test with it.
 
 Covergroups
 ~~~~~~~~~~~
@@ -616,10 +620,11 @@ the end, and fails when it does not reach the points listed for it.
 Status
 ------
 
-Every top-level test was run with seed 1 in the simulator and passes, and
-``random`` also with seeds 2 to 8 (``SEEDS_random`` in the Makefile). The
-figures below come from those runs (``make top-goodput top-latency
-top-errors top-retrain`` runs the same).
+``make test JOBS=3`` ran the unit tests and the 33 top-level tests, with
+``random`` on seeds 1 to 8 (``SEEDS_random`` in the Makefile) and every
+other test on seed 1. All 63 runs passed, in 3 minutes on a shared
+machine. The figures below come from that run, and ``make top-NAME``
+with the target named gives the same.
 
 .. list-table::
    :header-rows: 1
@@ -663,11 +668,15 @@ sixteen cells, so its worst case depends on the seed and the stimulus. The
 task-based bench that this one replaced measured 11 cycles from ingress to
 PHY at seed 1.
 
-Every test also ran in Verilator with seed 1, and ``random`` with seeds 1
-and 2, all passing, built as ``make coverage-NAME`` builds it. There the
-runs took from 11 s (``model_m3_dup_ack``) to 146 s
-(``dup_class_mismatch``) each on a shared, heavily loaded machine, most of
-it in the solver.
+In Verilator, ``make coverage-NAME`` passed for ``smoke``, ``errors``,
+``retrain``, ``reset_a``, ``goodput_one_class``, ``goodput_one_class_be``,
+``xoff_one_class`` and ``random`` on its eight seeds. The other 25 tests
+last ran in Verilator on this bench before the one-class tests and the
+five-beat XOFF bound were merged, all passing, at 11 s
+(``model_m3_dup_ack``) to 146 s (``dup_class_mismatch``) each on a heavily
+loaded machine. The full ``make coverage`` was not run on this bench.
+``make gls-reset`` and ``make gls-test`` (``smoke``) passed on the
+synthesized netlist.
 
 Limits of the testbench
 -----------------------
