@@ -235,8 +235,8 @@ Protocol model in the interface specification.
 Review of the landed RTL
 ------------------------
 
-This finding came from a review of the RTL after it had landed. It was
-fixed in the RTL and in the interface specification.
+These findings came from a review of the RTL and its testbench after they
+had landed. Each was fixed, and the fix has its own tests.
 
 .. list-table::
    :header-rows: 1
@@ -261,3 +261,30 @@ fixed in the RTL and in the interface specification.
        new bound and the one-beat-per-cycle rate of a class alone.
      - ``goodput_one_class``, ``goodput_one_class_be``,
        ``xoff_one_class``, ``xoff_beats``, unit-rxbuf
+   * - 22
+     - The top-level testbench was one module of tasks over global arrays,
+       with every random choice a ``$urandom_range`` call inside a task
+       and no constraint anywhere. A test could not narrow the stimulus
+       without assigning globals, the reference model was called from test
+       tasks rather than fed by monitors, and the coverage could not be
+       crossed with the stimulus that reached it.
+     - medium
+     - The bench is rebuilt from classes: packet and channel error
+       transactions and configuration objects with constraints, a die
+       driver and monitor per side, a PHY and channel model and an APB
+       agent over virtual interfaces, the reference model and scoreboards
+       fed by the monitors, a coverage class, and one class per test. Every
+       earlier test and check carried over, and the two-bridge wiring is
+       shared with the gate-level reset check.
+     - every top-level test, ``random`` on eight seeds, ``gls-reset``
+   * - 23
+     - The receive buffer's layout missed hold at the fast corner. Its
+       2,048-bit cell register was a shift register, a direct flop-to-flop
+       path for every bit, and the unit's input ports were timed as if the
+       flops behind them had no clock tree, so hold repair ran out of
+       buffers.
+     - medium
+     - Completed cells stay in place and are picked by index, and the
+       minimum input delay now includes the neighbouring unit's clock
+       insertion delay (``syn/pal_bridge.sdc``).
+     - ``make pnr-rxbuf``, unit-rxbuf, every top-level test
