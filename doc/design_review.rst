@@ -279,12 +279,12 @@ had landed. Each was fixed, and the fix has its own tests.
      - every top-level test, ``random`` on eight seeds, ``gls-reset``
    * - 23
      - The receive buffer's layout missed hold at the fast corner. Its
-       2,048-bit cell register was a shift register, a direct flop-to-flop
-       path for every bit, and the unit's input ports were timed as if the
-       flops behind them had no clock tree, so hold repair ran out of
-       buffers.
+       input ports were timed as if the flops driving them had no clock
+       tree in front of them, so every port path needed hold buffers, and
+       the flow's hold repair stopped at its limit on inserted buffers.
      - medium
-     - Completed cells stay in place and are picked by index, and the
-       minimum input delay now includes the neighbouring unit's clock
-       insertion delay (``syn/pal_bridge.sdc``).
+     - The minimum input delay now includes the neighbouring unit's clock
+       insertion delay (``syn/pal_bridge.sdc``). The 2,048-bit register of
+       completed cells also stopped shifting: cells stay in place and are
+       picked by index, which removes 2,048 direct flop-to-flop paths.
      - ``make pnr-rxbuf``, unit-rxbuf, every top-level test
