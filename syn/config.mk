@@ -25,10 +25,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The admission unit's 20 macros and its accounting logic congest global
-# routing at 40%, so it is laid out at 30%
+# The admission unit's 20 macros and its accounting logic congest routing:
+# global routing fails at 40%, and at 30% detailed routing leaves a few
+# violations beside its register files, so it is laid out at 25%
 ifeq ($(PNR_TOP),pal_adm)
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= 25
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
