@@ -3,7 +3,7 @@
 SYN_DIR ?= $(BUILD)/syn
 GLS_DIR ?= $(BUILD)/gls
 GLS_NETLIST := $(SYN_DIR)/pal_bridge/pal_bridge.v
-GLS_DESIGN := $(shell find rtl -type f) syn/pal_bridge.sdc tools/synth.tcl
+GLS_DESIGN := $(shell find rtl -type f -not -path 'rtl/flink/*' -not -name 'pal_flink.f') syn/pal_bridge.sdc tools/synth.tcl
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 
