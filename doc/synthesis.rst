@@ -284,11 +284,9 @@ traffic is flowing, and a reset of one bridge alone.
 Results
 -------
 
-The synthesis figures below, for the full design and for each unit, were
-measured on the RTL in this tree, except that every unit but the packer
-was measured before the packer gained the hold for a replayed flit
-fetched during a retrain. The layout figures are marked with the
-revision they were measured on. Slack is in ps and area in um2. Synthesis
+The full-design synthesis and the layout figures below were measured on
+the RTL in this tree. The rows of each unit alone were measured earlier, as
+the paragraph above their table says. Slack is in ps and area in um2. Synthesis
 slack is the gated figure, with the layout estimate. Layout slack is the
 worst over the WC and BC corners after routing.
 
@@ -300,30 +298,30 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 94
+     - 4
    * - Worst path slack before buffering
-     - -182.7
+     - -224.7
    * - Total negative slack before buffering
-     - -2,528.9
+     - -1,883.2
    * - Cells
-     - 144,270
+     - 144,912
    * - Registers
-     - 25,927
+     - 25,946
    * - Cell area
-     - 88,972.5
+     - 89,043.1
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-The worst path of the full design runs from the registered best-effort
-packet limit through the pool sums of the admission accounting to a
-class's usage register (``u_adm.u_acct``). It meets the clock by the
-estimate with little to spare. Before the packer gained the hold, the same
-run gave a worst slack of 27 ps and a worst path of -236.4 ps, from a
-usage register through the minimum-gap and pool sums. The admission unit
-was not edited, so the difference lies in how synthesis optimised the
-larger design.
+The worst path of the full design runs from a class's usage register
+through the minimum-gap and pool sums of the admission accounting to the
+free-pool register (``u_adm.u_acct``). It meets the clock by the estimate
+with 4 ps to spare. The figure moves by tens of ps between runs on nearly
+the same RTL (+27, +94 and +4 ps on the last three revisions), because
+synthesis restructures the larger design differently each time, although
+the admission unit itself was not edited. Laid out alone, the unit meets
+timing with 274 ps of setup slack.
 
 Synthesis of each unit alone (``make synth-units``). The pack row was
 measured again with ``make synth-pack`` after the packer gained the hold
@@ -390,14 +388,13 @@ before that change, which touched no other unit.
      - 0
      - PASS
 
-Layout of each unit (``make pnr``, about 9 minutes on 8 cores), measured on
-the RTL in this tree. Cells are the standard cells after layout, buffers and
-tap cells included. Every routed netlist was proved equal to its RTL. The
-admission unit is laid out at 30% core utilization and the others at 40%,
-because at 40% global routing of the admission unit failed on congestion
-beside its register files (``syn/config.mk``). The pack row comes from
-``make pnr-pack`` on the packer with the hold, and the other units were not
-laid out again after that change.
+Layout of each unit (``make pnr``), measured on the RTL in this tree with
+the constraints and settings in ``syn/``. Cells are the standard cells
+after layout, buffers and tap cells included. Every routed netlist was
+proved equal to its RTL. The admission unit is laid out at 25% core
+utilization and the others at 40% (``syn/config.mk``), because the
+admission unit's register files congest routing: global routing fails at
+40%, and at 30% detailed routing left five violations in one spot.
 
 .. list-table::
    :header-rows: 1
@@ -413,84 +410,81 @@ laid out again after that change.
      - Equivalence
      - Result
    * - adm
-     - 83,308
+     - 83,858
      - 20
-     - 176,832
-     - 321.1
-     - 18.8
-     - 75,008 of 75,008
+     - 211,847
+     - 274.3
+     - 14.4
+     - 68,470 of 68,470
      - 0
      - Equal
      - PASS
    * - pack
-     - 36,265
+     - 29,851
      - 0
      - 9,869
-     - 613.9
-     - 20.4
-     - 38,961 of 38,961
+     - 775.9
+     - 20.0
+     - 32,547 of 32,547
      - 0
      - Equal
      - PASS
    * - rpl
-     - 3,230
+     - 2,515
      - 3
      - 2,964
-     - 235.0
-     - 18.6
-     - 2,898 of 2,898
+     - 442.6
+     - 19.0
+     - 2,183 of 2,183
      - 0
      - Equal
      - PASS
    * - rxchk
-     - 27,113
+     - 23,543
      - 0
      - 7,475
-     - 914.1
-     - 20.9
-     - 29,594 of 29,594
+     - 1,064.2
+     - 21.5
+     - 26,022 of 26,022
      - 0
      - Equal
      - PASS
    * - coal
-     - 4,228
+     - 4,082
      - 0
      - 1,474
-     - 642.9
-     - 25.6
-     - 4,281 of 4,281
+     - 664.8
+     - 26.7
+     - 4,135 of 4,135
      - 0
      - Equal
      - PASS
    * - rxbuf
-     - 77,542
+     - 66,590
      - 10
-     - 75,339
-     - 658.9
-     - -5.1
-     - 75,275 of 75,275
+     - 75,443
+     - 803.1
+     - 6.6
+     - 63,878 of 63,878
      - 0
      - Equal
-     - FAIL
+     - PASS
    * - lnk
-     - 7,836
+     - 7,666
      - 0
      - 2,734
-     - 788.2
+     - 919.9
      - 29.4
-     - 7,516 of 7,516
+     - 7,346 of 7,346
      - 0
      - Equal
      - PASS
 
-The ``rxbuf`` row is from ``make pnr-rxbuf`` after the egress XOFF bound
-was raised to five beats, and the other rows are from the RTL before that
-change. ``rxbuf`` misses hold by 5.1 ps (15.4 ps in all) at the cell-store
-macro data pins at the fast corner. The hold repair stops at the flow's
-limit on inserted buffers, which is a share of the cell count, in this run
-as it did in the one before. The RTL before the change passed in the same
-flow with 0.1 ps, and runs with HOLD_SLACK_MARGIN 10 and 30 missed by 7.7
-and 5.2 ps. The egress logic is not on these paths.
+The minimum input delay of every unit includes the clock insertion delay
+in front of the neighbouring unit's flops (``syn/pal_bridge.sdc``). With a
+minimum of 50 ps, as if those flops had no clock tree, the receive buffer
+missed hold by 5.1 ps, and by 82 ps once its cell register stopped
+shifting, because hold repair at the input ports ran out of buffers.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC
