@@ -284,9 +284,7 @@ traffic is flowing, and a reset of one bridge alone.
 Results
 -------
 
-The full-design synthesis and the layout figures below were measured on
-the RTL in this tree. The rows of each unit alone were measured earlier, as
-the paragraph above their table says. Slack is in ps and area in um2. Synthesis
+Every figure below was measured on the RTL in this tree. Slack is in ps and area in um2. Synthesis
 slack is the gated figure, with the layout estimate. Layout slack is the
 worst over the WC and BC corners after routing.
 
@@ -323,10 +321,8 @@ synthesis restructures the larger design differently each time, although
 the admission unit itself was not edited. Laid out alone, the unit meets
 timing with 274 ps of setup slack.
 
-Synthesis of each unit alone (``make synth-units``). The pack row was
-measured again with ``make synth-pack`` after the packer gained the hold
-for a replayed flit fetched during a retrain, and the other rows are from
-before that change, which touched no other unit.
+Synthesis of each unit alone (``make synth-units``), on the RTL in this
+tree.
 
 .. list-table::
    :header-rows: 1
@@ -374,10 +370,10 @@ before that change, which touched no other unit.
      - 0
      - PASS
    * - rxbuf
-     - 13
-     - -190.7
-     - 41,450
-     - 28,923.4
+     - 19
+     - -101.4
+     - 42,178
+     - 28,964.4
      - 10
      - PASS
    * - lnk
