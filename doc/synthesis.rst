@@ -284,9 +284,10 @@ traffic is flowing, and a reset of one bridge alone.
 Results
 -------
 
-Every figure below was measured on the RTL in this tree. Slack is in ps and area in um2. Synthesis
-slack is the gated figure, with the layout estimate. Layout slack is the
-worst over the WC and BC corners after routing.
+Every figure below was measured on the RTL in this tree. Slack is in ps
+and area in um2. Synthesis slack is the gated figure, with the layout
+estimate. Layout slack is the worst over the WC and BC corners after
+routing.
 
 Synthesis, full design (``make synth``):
 
