@@ -238,8 +238,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree (144,270 cells,
-25,927 registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree (144,912 cells,
+25,946 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +248,7 @@ Gate-level results on the netlist of the RTL in this tree (144,270 cells,
    * - Figure
      - Value
    * - Top-level test ``smoke``
-     - PASS, 4,448 cycles, 2,484 cells A to B and 2,508 cells B to A
+     - PASS, 4,447 cycles, 2,511 cells A to B and 2,507 cells B to A
    * - Control outputs unknown in reset
      - None, from the first sampled cycle
    * - Cycles checked after the release
