@@ -1,6 +1,11 @@
 # Flit link build and test
 
 FL_INC := rtl/flink/include
+FL_FILES := rtl/pal_flink.f
+
+# Expected macros: the replay buffer's four RAMs and two share register
+# files, and the receive buffer's eight RAMs
+FL_MACROS := fakeram7_256x256:12 fakeregfile_128x64:2
 
 # Units with RTL, each with rtl/flink/<unit>/<unit>.f and top pal_fl_<unit>
 FL_UNITS := enc dec lnk tx rpl rx
@@ -41,6 +46,10 @@ flink-lint:
 	  echo "flink-lint: slang on pal_fl_$$u"; \
 	  slang --top pal_fl_$$u -Werror $(call fl_unit_list,$$u) || exit 1; \
 	done
+	@echo "flink-lint: Verilator -Wall on $(FL_FILES), top pal_flink"
+	verilator --lint-only -Wall lint/waivers.vlt -f $(FL_FILES) -f dv/models/models.f --top-module pal_flink
+	@echo "flink-lint: slang on $(FL_FILES), top pal_flink"
+	slang --top pal_flink -Werror -f $(FL_FILES) -f dv/models/models.f
 	@echo "flink-lint: passed"
 
 # Every flit link unit test
@@ -84,6 +93,11 @@ flink-elab:
 	  if [ $$status -ne 0 ]; then echo "elab: pal_fl_$$u failed"; exit 1; fi; \
 	  if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_fl_$$u.log; then echo "elab: findings in the pal_fl_$$u log"; exit 1; fi; \
 	done
+	@echo "elab: pal_flink from $(FL_FILES)"
+	@$(call elab_run,pal_flink,$(FL_FILES),$(MACRO_MODELS)) > $(BUILD)/elab/pal_flink.log 2>&1; \
+	status=$$?; cat $(BUILD)/elab/pal_flink.log; \
+	if [ $$status -ne 0 ]; then echo "elab: pal_flink failed"; exit 1; fi; \
+	if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_flink.log; then echo "elab: findings in the pal_flink log"; exit 1; fi
 	@echo "flink-elab: passed"
 
 # Synthesize one unit alone with the bridge's constraints
@@ -96,6 +110,14 @@ flsynth-%:
 	@echo "synth: pal_fl_$* alone"
 	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
 	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
+
+# The whole flit link at the slow corner, with the bridge's constraints
+.PHONY: flink-synth
+flink-synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: pal_flink from $(FL_FILES)"
+	@$(call synth_run,pal_flink,$(FL_FILES),$(SYN_DIR)/pal_flink)
+	@$(call synth_summary,$(SYN_DIR)/pal_flink,pal_flink,$(FL_MACROS))
 
 # One-line RTL faults from dv/flink/mutants.tsv, each run on a copy of the tree
 .PHONY: flink-mutants

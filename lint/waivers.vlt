@@ -20,3 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/enc/pal_fl_enc.v" -match "*_beat_i
 // Link control reads only the sender-active bit of an INIT_ACK's SEQ field,
 // bit 0. The other bits are zero by the flit format and are not judged.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/lnk/pal_fl_lnk.v" -match "*fd_rx_seq*"
+
+// The flit link's state leaves link control for the top's bound checker and
+// the testbench; the other units need only fk_active.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/top/pal_flink.v" -match "*fk_state*"
