@@ -1,0 +1,107 @@
+// Cover points of the flit link test plan
+
+typedef enum int {
+  CP_SEQ_WRAP,
+  CP_CORRECTED,
+  CP_CORRECTED_4,
+  CP_BURST_25,
+  CP_BURST_26_REJECTED,
+  CP_UNCORR,
+  CP_CRC_ERR,
+  CP_HDR_ERR,
+  CP_CUT,
+  CP_DROP,
+  CP_DUP,
+  CP_SNAK_SENT,
+  CP_SNAK_RANGE,
+  CP_GNAK_SENT,
+  CP_HOLE_TIMER,
+  CP_HOLE_TIMER_WRAP,
+  CP_REPLAY_SELECTIVE,
+  CP_REPLAY_CORRUPTED,
+  CP_GOBACK,
+  CP_TIMER_REWIND,
+  CP_THREE_HOLES,
+  CP_NAKQ_OVERFLOW,
+  CP_ED_128,
+  CP_RETRAIN,
+  CP_RETRAIN_MID_REPLAY,
+  CP_LINK_LOSS,
+  CP_FAILED,
+  CP_FAILED_TIMEOUT,
+  CP_FLUSH_PEER_INIT,
+  CP_FLUSH_REINIT,
+  CP_INIT_REPEATED,
+  CP_LOST_TX,
+  CP_LOST_RX,
+  CP_FRAME_EARLY,
+  CP_FRAME_LATE,
+  CP_FRAME_FLUSHED,
+  CP_TVALID_PAUSE,
+  CP_WINDOW_FULL,
+  CP_WINDOW_ONE,
+  CP_RESET_FIRST_CYCLE,
+  CP_CTRL_IN_ARRIVAL,
+  CP_REG_UNDER_TRAFFIC,
+  CP_COUNT
+} cp_e;
+
+class fl_cov;
+  int hits[CP_COUNT];
+
+  covergroup cg_points with function sample (cp_e point);
+    cp_point: coverpoint point;
+  endgroup
+
+  covergroup cg_rx with function sample (int verdict, int corr, int ftype);
+    cp_verdict: coverpoint verdict {
+      bins pass = {V_PASS}; bins uncorr = {V_UNCORR}; bins crc = {V_CRC}; bins hdr = {V_HDR};
+    }
+    cp_corr: coverpoint corr {
+      bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
+    }
+    cp_type: coverpoint ftype {
+      bins data = {0}; bins ctrl = {1}; bins init = {2}; bins init_ack = {3}; bins bad = {[4 : 7]};
+    }
+    x_verdict_type: cross cp_verdict, cp_type;
+  endgroup
+
+  covergroup cg_err with function sample (int kind, int burst);
+    cp_kind: coverpoint kind {
+      bins bits = {ERR_BITS};
+      bins burst = {ERR_BURST};
+      bins uncorr = {ERR_UNCORR};
+      bins hdr = {ERR_HDR};
+      bins drop = {ERR_DROP};
+      bins cut = {ERR_CUT};
+    }
+    cp_burst: coverpoint burst {
+      bins short_burst = {[1 : 8]}; bins mid_burst = {[9 : 24]}; bins b25 = {25}; bins b26 = {26};
+    }
+  endgroup
+
+  function new();
+    cg_points = new();
+    cg_rx = new();
+    cg_err = new();
+  endfunction
+
+  function void hit(cp_e point);
+    hits[point]++;
+    cg_points.sample(point);
+  endfunction
+
+  function void report(string test);
+    string line;
+    int n;
+    line = "";
+    for (int i = 0; i < CP_COUNT; i++)
+    if (hits[i] > 0) begin
+      cp_e p;
+      p = cp_e'(i);
+      line = {line, " ", p.name()};
+      n++;
+    end
+    $display("cover: %s hit %0d of %0d points:%s", test, n, CP_COUNT, line);
+  endfunction
+endclass
