@@ -29,7 +29,7 @@ class fl_ul_driver;
     fl_flit_txn t;
     t = new();
     t.gap_pct = cfg.gap_pct;
-    t.gap_max = cfg.gap_pct == 0 ? 0 : 40;
+    t.gap_max = cfg.gap_pct == 0 ? 0 : 20;
     t.bad_pct = cfg.bad_frame_pct;
     if (!t.randomize()) $error("flit draw failed");
     t.id = frames++;

@@ -12,7 +12,8 @@ typedef enum int {
   EV_WHOLE,
   EV_BAD,
   EV_TX,
-  EV_DELIVER
+  EV_DELIVER,
+  EV_FLUSH
 } ev_e;
 
 class fl_event;
@@ -70,6 +71,8 @@ class fl_side;
   longint rt_count;
   longint expiry_cycle;
   longint flush_cycle;
+  longint repeat_until;
+  bit need_init_ack;
   payload_t txhist[1024];
 
   // Receiver
@@ -132,6 +135,8 @@ class fl_side;
     frame_open = 0;
     frame_flushed = 0;
     flush_cycle = -100;
+    repeat_until = -1;
+    need_init_ack = 0;
     expiry_cycle = -100;
     reset_regs();
     reset_seq();
@@ -166,6 +171,8 @@ class fl_model;
   localparam int LAG = 12;
   localparam int PASS_DELAY = 5;
   localparam int FLUSH_GRACE = 8;
+  localparam int REQ_DELAY = 6;
+  localparam int REPEAT_WINDOW = 256;
 
   fl_side side[2];
   fl_cov cov;
@@ -233,9 +240,11 @@ class fl_model;
     else link_fall = cycle;
   endfunction
 
+  // The block raises its request in its sixth cycle in RETRAIN, so the
+  // entry is replayed six cycles before the request is seen
   function void post_req(int s, longint cycle);
-    void'(post(EV_REQ, s, cycle));
-    req_cycles[s].push_back(cycle);
+    void'(post(EV_REQ, s, cycle - REQ_DELAY));
+    req_cycles[s].push_back(cycle - REQ_DELAY);
   endfunction
 
   // A received flit passes or fails five cycles after its last beat
@@ -309,12 +318,18 @@ class fl_model;
   // Model time
   // ---------------------------------------------------------------------------
 
+  // A request is handled after the timers, so that the expiry that raised
+  // it is counted first
   function void step(longint t);
+    fl_event reqs[$];
     if (buckets.exists(t)) begin
-      for (int i = 0; i < buckets[t].size(); i++) handle(buckets[t][i], t);
+      for (int i = 0; i < buckets[t].size(); i++)
+      if (buckets[t][i].kind == EV_REQ) reqs.push_back(buckets[t][i]);
+      else handle(buckets[t][i], t);
       buckets.delete(t);
     end
     for (int s = 0; s < 2; s++) timers(s, t);
+    foreach (reqs[i]) handle(reqs[i], t);
   endfunction
 
   function void handle(fl_event e, longint t);
@@ -336,6 +351,7 @@ class fl_model;
       EV_WHOLE: whole_flit(e.side, e.payload, t);
       EV_BAD: bad_frame(e.side, t);
       EV_TX: tx_flit(e.side, e.flit, longint'(e.data), t);
+      EV_FLUSH: flush(e.side, t, e.data[0]);
       default: deliver(e.side, e.payload, longint'(e.data), t);
     endcase
   endfunction
@@ -363,6 +379,7 @@ class fl_model;
       if (m.rt_count >= m.replay_timer) begin
         m.cnt[PAL_FL_CNT_TIMER_REWIND]++;
         m.expiry_cycle = t;
+        if (trace) $display("[%0d] model: %s replay timer expires", t, names[s]);
         cov.hit(CP_TIMER_REWIND);
         go_back(s, t, 1);
       end
@@ -399,7 +416,7 @@ class fl_model;
         return;
       end
       m.retrains++;
-    end
+    end else m.retrains = 0;
     m.cnt[PAL_FL_CNT_RETRAIN]++;
     m.state = LK_RETRAIN;
     m.rewinds = 0;
@@ -427,6 +444,18 @@ class fl_model;
   // ---------------------------------------------------------------------------
   // Flush
   // ---------------------------------------------------------------------------
+
+  // A flush decided at edge t is counted in the next cycle, ahead of the
+  // other observations of that cycle
+  function void schedule_flush(int s, longint t, bit by_peer);
+    fl_event e;
+    e = new();
+    e.kind = EV_FLUSH;
+    e.side = s;
+    e.cycle = t + 1;
+    e.data = by_peer;
+    buckets[t+1].push_front(e);
+  endfunction
 
   function void flush(int s, longint t, bit by_peer);
     fl_side m;
@@ -457,10 +486,14 @@ class fl_model;
       );
     m.reset_seq();
     m.flush_cycle = t;
-    m.tag = m.tag + 1;
-    m.fresh = 0;
-    m.peer_valid = 0;
-    m.state = link ? LK_INIT : LK_DOWN;
+    m.retrains = 0;
+    m.need_init_ack = 1;
+    // A new peer session keeps the block ACTIVE with a renewed tag; the
+    // tag and state of a software re-init changed at its write
+    if (by_peer) begin
+      m.tag = m.tag + 1;
+      m.repeat_until = t + REPEAT_WINDOW;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -631,9 +664,12 @@ class fl_model;
         m.peer = h.tag;
         m.peer_valid = 1;
       end else if (m.state == LK_ACTIVE) begin
-        flush(s, t, 1);
-        m.peer = h.tag;
-        m.peer_valid = 1;
+        if (m.peer_valid && m.peer == h.tag && t < m.repeat_until) cov.hit(CP_INIT_REPEATED);
+        else begin
+          schedule_flush(s, t, 1);
+          m.peer = h.tag;
+          m.peer_valid = 1;
+        end
       end
       return;
     end
@@ -646,7 +682,7 @@ class fl_model;
         if (trace) $display("[%0d] model: %s enters ACTIVE", t, names[s]);
       end
     end else if (m.state == LK_ACTIVE && (!m.peer_valid || h.tag != m.peer)) begin
-      flush(s, t, 1);
+      schedule_flush(s, t, 1);
       m.peer = h.tag;
       m.peer_valid = 1;
     end
@@ -662,7 +698,7 @@ class fl_model;
     if (m.in_reset) return;
     // A flit whose delivery started as the flush took effect was counted lost
     // by the model's flush, which is placed at the earliest cycle
-    if (first > m.flush_cycle && first - m.flush_cycle <= 3) begin
+    if (first == m.flush_cycle) begin
       if (m.cnt[PAL_FL_CNT_RX_LOST] > 0) m.cnt[PAL_FL_CNT_RX_LOST]--;
       return;
     end
@@ -762,13 +798,17 @@ class fl_model;
       if (h.tag != m.tag) fail(s, $sformatf("tag %0d sent, model tag %0d", h.tag, m.tag));
       if (h.ftype == PAL_FL_TYPE_INIT_ACK && (!m.peer_valid || h.echo != m.peer))
         fail(s, $sformatf("INIT_ACK echoes %0d, recorded peer tag %0d", h.echo, m.peer));
+      m.need_init_ack = 0;
       return;
     end
     if (m.state != LK_ACTIVE && !grace && start - link_fall > 2)
       fail(s, $sformatf("%s flit sent in link state %0d", h.ftype == 0 ? "data" : "control", m.state
            ));
-    // A flit bound before the flush leaves whole with its old header
-    if (grace && m.state != LK_ACTIVE) begin
+    if (m.need_init_ack && m.flush_cycle >= 0 && start > m.flush_cycle + 2)
+      fail(s, "flit of the new session sent ahead of its INIT or INIT_ACK");
+    // A flit bound before the flush leaves whole with its old header; the
+    // new session starts with INIT or INIT_ACK
+    if (m.need_init_ack && start <= m.flush_cycle + 2) begin
       if (h.nak == PAL_FL_NAK_SEL) m.cnt[PAL_FL_CNT_SNAK_SENT]++;
       if (h.nak == PAL_FL_NAK_GOBACK) m.cnt[PAL_FL_CNT_GNAK_SENT]++;
       if (h.ftype == PAL_FL_TYPE_DATA) m.slack_hi[PAL_FL_CNT_REPLAYED]++;
@@ -846,11 +886,14 @@ class fl_model;
     case (addr)
       PAL_FL_REG_CTRL: begin
         if (data[PAL_FL_CTRL_REINIT_BIT]) begin
-          flush(s, t, 0);
-          m.retrains = 0;
-        end else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) begin
-          if (m.unacked() > 0 && m.retrains + 1 > m.limit) enter_failed(s, t);
-        end
+          if (link && t >= m.hold_end) begin
+            m.state = LK_INIT;
+            m.tag   = m.tag + 1;
+          end else m.state = LK_DOWN;
+          m.peer_valid = 0;
+          m.fresh = 0;
+          schedule_flush(s, t, 0);
+        end else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) retrain_entry(s, t);
       end
       PAL_FL_REG_IRQ_STATUS: m.irq_status &= ~data[2:0];
       PAL_FL_REG_IRQ_ENABLE: m.irq_enable = data[2:0];

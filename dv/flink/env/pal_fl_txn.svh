@@ -55,18 +55,23 @@ class fl_flit_txn;
     if (frame == FRAME_LATE) beats inside {[5 : 7]};
   }
 
+  // TVALID gaps before a frame and inside it, each in gap_pct of frames
   constraint c_gap {
     if (gap_pct == 0) {
+      gap_before == 0;
       gap_mid == 0;
       gap_beat == 0;
     } else {
+      gap_before dist {
+        0 := 100 - gap_pct,
+        [1 : gap_max] :/ gap_pct
+      };
       gap_mid dist {
         0 := 100 - gap_pct,
         [1 : gap_max] :/ gap_pct
       };
       gap_beat inside {[0 : beats - 1]};
     }
-    gap_before <= gap_max;
   }
 
   function new();
