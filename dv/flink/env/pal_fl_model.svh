@@ -73,6 +73,8 @@ class fl_side;
   longint flush_cycle;
   longint repeat_until;
   bit need_init_ack;
+  longint oldest_cycle[$];
+  longint oldest_value[$];
   payload_t txhist[1024];
 
   // Receiver
@@ -110,6 +112,8 @@ class fl_side;
     acc.delete();
     next_abs = 0;
     oldest_abs = 0;
+    oldest_cycle.delete();
+    oldest_value.delete();
     last_ack_sent = 10'h3FF;
     rt_count = 0;
     rewinds = 0;
@@ -151,6 +155,22 @@ class fl_side;
     return next_abs - oldest_abs;
   endfunction
 
+  // The oldest unacked number as it was at a past cycle
+  function longint oldest_at(longint cycle);
+    for (int i = oldest_cycle.size() - 1; i >= 0; i--)
+    if (oldest_cycle[i] <= cycle) return oldest_value[i];
+    return 0;
+  endfunction
+
+  function void note_oldest(longint cycle);
+    oldest_cycle.push_back(cycle);
+    oldest_value.push_back(oldest_abs);
+    if (oldest_cycle.size() > 64) begin
+      void'(oldest_cycle.pop_front());
+      void'(oldest_value.pop_front());
+    end
+  endfunction
+
   // Absolute number with low bits s nearest to ref_abs
   static function longint near(longint ref_abs, bit [9:0] s);
     longint base;
@@ -172,6 +192,7 @@ class fl_model;
   localparam int PASS_DELAY = 5;
   localparam int FLUSH_GRACE = 8;
   localparam int REQ_DELAY = 6;
+  localparam int RPL_MARGIN = 5;
   localparam int REPEAT_WINDOW = 256;
 
   fl_side side[2];
@@ -596,6 +617,7 @@ class fl_model;
     end
     if (a <= m.oldest_abs) return;
     m.oldest_abs = a;
+    m.note_oldest(t);
     m.rewinds = 0;
     m.retrains = 0;
     // A timer expiry this close to the ack may have fallen on either side of it
@@ -869,6 +891,11 @@ class fl_model;
         m.next_abs++;
       end else if (a < m.next_abs && a >= m.next_abs - PAL_FL_WINDOW_MAX) begin
         m.cnt[PAL_FL_CNT_REPLAYED]++;
+        // An ack that passes the replay pointer moves it up, so a replay
+        // bound a few cycles after the ack was used is never below it
+        if (a < m.oldest_at(start - RPL_MARGIN))
+          fail(s, $sformatf("flit %0d replayed after its ack (oldest %0d)", h.seq,
+                            m.oldest_at(start - RPL_MARGIN)));
         if (a >= m.acc.size() || m.acc[a] != f[PAL_FL_PAYLOAD_BYTES*8-1:0])
           fail(s, $sformatf("replayed flit %0d does not carry its payload", h.seq));
       end else fail(s, $sformatf("data flit %0d outside the window (next %0d)", h.seq, m.next_abs));

@@ -62,9 +62,9 @@ class fl_test_nak_lost_wrap extends fl_test;
                      "flit 1022 NAKed %0d times, the hole timer should NAK it again",
                      env.phy.snak_first[1][1022]
                      ));
+    env.drain();
     expect_count(0, PAL_FL_CNT_TIMER_REWIND, 0, 0, "recovered by the hole timer");
     expect_count(0, PAL_FL_CNT_GNAK_RCVD, 0, 0, "recovered by the hole timer");
-    env.drain();
   endtask
 endclass
 
@@ -91,9 +91,9 @@ class fl_test_holes3 extends fl_test;
     foreach (p[i]) env.phy.add_pick(0, p[i]);
     foreach (p[i]) wait_picked(p[i], 2000);
     env.cycles(1500);
+    env.drain();
     expect_count(1, PAL_FL_CNT_SNAK_SENT, 3, 1000, "three holes");
     expect_count(0, PAL_FL_CNT_TIMER_REWIND, 0, 0, "three holes, selective replay only");
-    env.drain();
   endtask
 endclass
 

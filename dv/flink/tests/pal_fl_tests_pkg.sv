@@ -11,6 +11,7 @@ package pal_fl_tests_pkg;
   `include "pal_fl_target_tests.svh"
   `include "pal_fl_corner_tests.svh"
   `include "pal_fl_review_tests.svh"
+  `include "pal_fl_model_tests.svh"
 
   function automatic fl_test fl_make_test(string name, fl_env env);
     case (name)
@@ -104,6 +105,27 @@ package pal_fl_tests_pkg;
       end
       "reset_a", "reset_b": begin
         fl_test_reset_one t = new(env, name);
+        return t;
+      end
+      "fl_model_m1_ack_passes_goback": begin
+        fl_test_m1 t = new(env, name);
+        return t;
+      end
+      "fl_model_m2_ack_passes_range": begin
+        fl_test_m2 t = new(env, name);
+        return t;
+      end
+      "fl_model_m3_goback_nothing_missing": begin
+        fl_test_m3 t = new(env, name);
+        return t;
+      end
+      "fl_model_m4_lost_nak_no_held_flit": begin
+        fl_test_m4 t = new(env, name);
+        return t;
+      end
+      "fl_model_p1_bypass_moves_e", "fl_model_p2_read_meets_write",
+          "fl_model_p3_bypass_behind_delivery": begin
+        fl_test_p t = new(env, name);
         return t;
       end
       "random": begin
