@@ -261,6 +261,14 @@ class fl_env;
     model.post_reset_end(s, cycle + 1);
   endtask
 
+  // Reset both blocks, then raise the link
+  task power_up();
+    reset_both(8);
+    cycles(16);
+    phy.hold_down = 0;
+    cycles(2);
+  endtask
+
   task reset_both(int length);
     @(negedge vif[0].clk);
     for (int s = 0; s < 2; s++) begin

@@ -110,7 +110,7 @@ class fl_side;
 
   function void reset_seq();
     acc.delete();
-    next_abs = 0;
+    next_abs   = 0;
     oldest_abs = 0;
     oldest_cycle.delete();
     oldest_value.delete();
@@ -618,7 +618,7 @@ class fl_model;
     if (a <= m.oldest_abs) return;
     m.oldest_abs = a;
     m.note_oldest(t);
-    m.rewinds = 0;
+    m.rewinds  = 0;
     m.retrains = 0;
     // A timer expiry this close to the ack may have fallen on either side of it
     if (m.rt_count + 4 >= m.replay_timer) m.slack_hi[PAL_FL_CNT_TIMER_REWIND]++;
@@ -894,8 +894,10 @@ class fl_model;
         // An ack that passes the replay pointer moves it up, so a replay
         // bound a few cycles after the ack was used is never below it
         if (a < m.oldest_at(start - RPL_MARGIN))
-          fail(s, $sformatf("flit %0d replayed after its ack (oldest %0d)", h.seq,
-                            m.oldest_at(start - RPL_MARGIN)));
+          fail(
+              s, $sformatf(
+              "flit %0d replayed after its ack (oldest %0d)", h.seq, m.oldest_at(start - RPL_MARGIN)
+              ));
         if (a >= m.acc.size() || m.acc[a] != f[PAL_FL_PAYLOAD_BYTES*8-1:0])
           fail(s, $sformatf("replayed flit %0d does not carry its payload", h.seq));
       end else fail(s, $sformatf("data flit %0d outside the window (next %0d)", h.seq, m.next_abs));

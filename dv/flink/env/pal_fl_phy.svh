@@ -98,7 +98,9 @@ class fl_phy;
     for (int d = 0; d < 2; d++) begin
       for (int i = 0; i < CHAN_DELAY - 1; i++) chan[d].push_back('{0, 0, '0});
     end
-    link = 1;
+    // The link comes up after the first reset
+    link = 0;
+    hold_down = 1;
     train_len = 200;
   endfunction
 

@@ -20,7 +20,7 @@ class fl_test;
 
   // Reset both blocks, program them in the reset hold and wait for ACTIVE
   virtual task bring_up();
-    env.reset_both(8);
+    env.power_up();
     env.program_both();
     env.wait_both_active();
     env.progress("both blocks ACTIVE");

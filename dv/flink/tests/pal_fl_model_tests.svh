@@ -135,7 +135,7 @@ class fl_test_p extends fl_test;
       fl_pick p;
       int gap;
       gap = name == "fl_model_p1_bypass_moves_e" ? 20 : k % 8;
-      p = new(MATCH_DATA, 0, 1, ERR_DROP, 2);
+      p   = new(MATCH_DATA, 0, 1, ERR_DROP, 2);
       env.phy.add_pick(0, p);
       for (int j = 0; j < 12; j++) begin
         fl_flit_txn t;

@@ -326,7 +326,7 @@ class fl_test_regs extends fl_test;
   endtask
 
   virtual task bring_up();
-    env.reset_both(8);
+    env.power_up();
     env.progress("reset values");
     for (int s = 0; s < 2; s++) reset_values(s);
     env.wait_both_active();
