@@ -72,6 +72,8 @@ class fl_side;
   longint expiry_cycle;
   longint flush_cycle;
   longint repeat_until;
+  longint last_snak_used;
+  longint last_goback;
   bit need_init_ack;
   longint oldest_cycle[$];
   longint oldest_value[$];
@@ -140,6 +142,8 @@ class fl_side;
     frame_flushed = 0;
     flush_cycle = -100;
     repeat_until = -1;
+    last_snak_used = -1;
+    last_goback = -1;
     need_init_ack = 0;
     expiry_cycle = -100;
     reset_regs();
@@ -411,6 +415,7 @@ class fl_model;
     fl_side m;
     m = side[s];
     cov.hit(CP_GOBACK);
+    m.last_goback = t;
     m.rt_count = 0;
     if (!counted || m.unacked() == 0) return;
     if (m.rewinds < 255) m.rewinds++;
@@ -588,6 +593,7 @@ class fl_model;
     // Ack, then NAK
     use_ack(s, h.ack, t);
     if (h.nak == PAL_FL_NAK_SEL) begin
+      m.last_snak_used = t;
       m.cnt[PAL_FL_CNT_SNAK_RCVD]++;
       if (unsure) m.slack_lo[PAL_FL_CNT_SNAK_RCVD]++;
     end
@@ -891,6 +897,7 @@ class fl_model;
         m.next_abs++;
       end else if (a < m.next_abs && a >= m.next_abs - PAL_FL_WINDOW_MAX) begin
         m.cnt[PAL_FL_CNT_REPLAYED]++;
+        if (m.last_snak_used > m.last_goback) cov.hit(CP_REPLAY_SELECTIVE);
         // An ack that passes the replay pointer moves it up, so a replay
         // bound a few cycles after the ack was used is never below it
         if (a < m.oldest_at(start - RPL_MARGIN))

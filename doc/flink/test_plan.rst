@@ -1,0 +1,410 @@
+Flit link test plan
+===================
+
+The flit link's top-level testbench joins two copies of ``pal_flink``, A
+and B, back to back through a PHY and channel model with 48 cycles of
+delay in each direction, and loads both directions. It drives the blocks
+only at their ports and judges them against a transaction-level reference
+model of the link that was written from the flit link's interface
+specification (``doc/flink/interface.rst``), never from the RTL. Every
+test is one run of the same testbench, chosen with the plusarg
+``+test=NAME`` and run on fixed seeds.
+
+Running a test
+--------------
+
+``make fltop-NAME`` runs one test on its seeds with the output on the
+terminal, and ``make flink-test`` runs every flit link unit and top-level
+test. The tests are listed in ``FL_TOP_TESTS`` in ``flink.mk``, and a test
+that runs on more than one seed has its seeds in ``FL_SEEDS_<name>``. The
+simulator's command line is in ``tools/``.
+
+A test prints its progress with the cycle number, every figure it
+measures, the counters of both blocks and the cover points it reached, and
+ends with ``PASS`` or ``FAIL``. A failing check prints the cycle, the side
+and what the model expected. A watchdog fails a test still running at
+cycle 200,000. Add ``+trace`` to print every flit that the model sees sent
+or passed, its state changes and its duplicates.
+
+The testbench also builds in Verilator 5.052 (``--binary --timing
+--assert``, with zlib linked), which is the simulator for line and branch
+coverage.
+
+Testbench
+---------
+
+The testbench is class-based. Its sources are in ``dv/flink/env`` (the
+environment), ``dv/flink/tests`` (one class per test) and ``dv/flink/top``
+(the top module and the file list). It reuses the flit link's reference
+functions in ``dv/flink/model/pal_fl_ref_pkg.sv``: the GF(2^8) arithmetic,
+the Reed-Solomon encoder and decoder, header packing and zlib's ``crc32``
+over DPI-C.
+
+All sampling happens in one loop at each rising edge, in a fixed order:
+the upper-layer monitors, the PHY and channel, the reference model, then
+the drivers, which change the block inputs with nonblocking assignments.
+Tests act at falling edges, between the loop's steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - ``pal_fl_if``
+     - The ports of one block.
+   * - ``fl_flit_txn``
+     - One upper-layer frame: a flit payload, or a frame with TLAST on the
+       wrong beat (1 to 3 or 5 to 7 beats), with random TVALID gaps before
+       it and in its middle. Constraint blocks take the gap and bad-frame
+       rates from the configuration.
+   * - ``fl_chan_err``
+     - One channel fault on a whole flit: bytes in distinct interleaves
+       (correctable), a burst of chosen length and offset, two bad bytes in
+       one interleave redrawn until the code gives up, an impossible header
+       with the CRC and parity rewritten so that the flit passes both
+       (type 4 to 7, NAK kind 3, a selective NAK of count 0, SEQ or ACK far
+       out of range), a dropped flit, or a flit cut after beat 1, 2 or 3.
+   * - ``fl_cfg``
+     - Offered load per side, error profile and rate per direction, TVALID
+       gaps, bad frames, every register setting within the
+       specification's ranges and the retrain length. Tests narrow it with
+       ``randomize() with`` or set it to the reset values.
+   * - Upper-layer driver
+     - One per side. Offers frames at the configured load as a beat
+       budget, holds TVALID until TREADY, and can keep a frame across a
+       reset of its block.
+   * - Transmit monitor
+     - Applies the specification's framing to the beats taken on
+       ``s_axis`` and reports first beats, whole flits and discarded frames
+       to the model.
+   * - Receive monitor
+     - Assembles delivered flits on ``m_axis``, which has no TREADY, and
+       checks four consecutive beats, TLAST on the fourth only and bytes
+       236 to 255 zero.
+   * - APB agent
+     - One per side. Runs the setup and access phases, and can place an
+       access so that its setup cycle ends at the first edge after a reset.
+   * - PHY and channel
+     - Delays every beat by 48 cycles. Holds ``phy_link_up`` at both ends,
+       raises it after the first reset, and runs the four-phase retrain
+       handshake with a training time set per retrain. Drops the link
+       without a request for a chosen time. Loses beats in flight while the
+       link is down. Damages flits at a random rate by profile, or as
+       directed by picks that match a data flit by number, the replay of a
+       number, a flit carrying a NAK, or any flit.
+   * - Wire checker
+     - Part of the PHY model. On every flit a block transmits it checks the
+       CRC field with zlib's ``crc32`` and every parity byte with the
+       reference Reed-Solomon encoder, the header fields that must be zero
+       for the flit's type, and that flits leave as four consecutive beats
+       with ``phy_tx_flit_start`` on the first. It applies the receive
+       framing to what each port samples and reports whole and cut flits.
+   * - Reference model
+     - ``fl_model``, described below.
+   * - Scoreboard
+     - Reads all 17 counters, STATUS, IRQ_STATUS, TAGS, TX_SEQ and RX_SEQ
+       of both blocks through APB and compares them with the model, and
+       checks that every accepted flit was delivered and acked.
+   * - Coverage
+     - The cover points below, and covergroups of the receive verdict by
+       flit type and corrected bytes, and of the channel faults by kind and
+       burst length.
+
+Reference model
+---------------
+
+The model holds, for each block, the link state and session tags, the
+register settings written to it, the sender's accepted flits, ``oldest``
+and ``next``, the receiver's E, D and H and the flits it holds, the
+failed-replay and retrain counts, the replay timer, the interrupt status
+and the expected value of every counter.
+
+It is driven by what the monitors see: first beats, whole and discarded
+frames, flits at each transmit port, whole and cut flits at each receive
+port, deliveries, APB writes, link edges and retrain requests. Each
+observation carries its cycle, and the model replays them in cycle order
+12 cycles behind the simulation. A received flit is judged at the cycle in
+which the specification says it passes or fails (five cycles after its
+last beat) against the model's ranges of that cycle, and a retrain request
+is placed six cycles before it is seen, where the specification puts the
+entry to RETRAIN. The lag lets the model look a few cycles ahead where the
+specification leaves a choice to the design, such as the exact cycle in
+which a flit passing as the link falls is still used.
+
+From these the model checks:
+
+* every new data flit carries the next accepted payload in order, and
+  every replayed flit the payload of its number, never one whose ack was
+  used more than five cycles before;
+* no first beat is taken outside ACTIVE, past the window, or numbered more
+  than 128 ahead of ``oldest``;
+* every ack sent lies between the last ack sent and E - 1, every selective
+  NAK names numbers above the ack and below H, and every control flit
+  carries ``next``;
+* INIT and INIT_ACK carry the model's tags, and a new session starts with
+  INIT or INIT_ACK ahead of its first data or control flit;
+* every delivered flit is the held flit at D and D stays below E, so each
+  flit is delivered once and in order, and no flit that failed a check is
+  delivered;
+* the counters, the link state, the tags, the sequence registers and the
+  interrupt status at the end of each test, and the lost counts of every
+  flush.
+
+A flush is counted in the cycle after the edge that decided it. At that
+point every accepted flit that is not acked, and a frame in progress, count
+in TX_LOST, and every held flit not yet delivered counts in RX_LOST. A
+delivery that started in the flush cycle is complete and not lost.
+
+The counters are exact, except in the cases below, where the model allows
+a slack of one per case and says so when it reports a mismatch:
+
+* DUP, SNAK_RCVD and GNAK_RCVD, for a flit that passes within a few
+  cycles of a fall of ``phy_link_up`` or a retrain request, which the
+  design may or may not use;
+* TIMER_REWIND, when ack progress falls within four cycles of a replay
+  timer expiry;
+* REPLAYED, for a replayed flit bound just before a flush.
+
+Checks that are always on
+-------------------------
+
+In every test and every cycle:
+
+* in reset and at the first edge after it, ``s_axis_tready``,
+  ``m_axis_tvalid``, ``phy_tx_valid``, ``phy_retrain_req``, ``pready`` and
+  ``irq`` are low, and ``m_axis_tvalid`` is low at that first edge;
+* ``pready`` is high out of reset;
+* ``phy_retrain_req`` falls in the cycle after ``phy_retrain_ack`` is
+  sampled high, and never rises with a flit on the wire;
+* every wire, framing, delivery and model check above.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``smoke``
+     - Both directions at half load for 3,000 cycles, drained, counters
+       and state.
+   * - ``regs``
+     - Every register's reset value, read-back of every field with its
+       width and the WINDOW clamp (0, 129, 0x100, 0x80000001), writes to
+       read-only registers ignored without an error, PSLVERR and zero data
+       on unmapped and misaligned addresses, counters under correctable
+       errors and their clear by a write, and the FRAMING interrupt with
+       its write-one-to-clear.
+   * - ``goodput``
+     - Both directions loaded, no errors, goodput over 20,000 cycles.
+   * - ``correctable``
+     - Goodput without errors, then with random bytes corrupted in one
+       flit of 10 (at most one per interleave), over 20,000 cycles each; no
+       flit replayed.
+   * - ``uncorrectable``
+     - The same with one flit in 100 made uncorrectable in each direction.
+   * - ``latency``
+     - Unloaded transmit and receive latency of single flits both ways,
+       then with REFRESH at 40 and with ACK_BOUND at 6, each flit placed at
+       a swept phase so that a control flit takes the boundary while it
+       arrives (the plan review's finding 5).
+   * - ``retrain``
+     - Four retrains under load, of 2,000 cycles, 1 cycle and two random
+       lengths up to 2,000, by CTRL.RETRAIN and by link loss; the first
+       data flit after each link-up is a replay and its delay.
+   * - ``rpl_corrupt``
+     - A dropped flit whose selective replay is made uncorrectable as well;
+       it is replayed again and delivered once.
+   * - ``nak_lost_wrap``
+     - Flit 1022 is dropped and the NAK naming it is lost; the hole timer
+       NAKs it again across the sequence wrap, with no timer rewind and no
+       go-back.
+   * - ``holes3``
+     - Three holes in one window, each filled by selective replay, with no
+       timer rewind.
+   * - ``nakq_overflow``
+     - Ten holes against a NAK queue of 8, then a run of 16 missing flits;
+       each turns into a go-back NAK.
+   * - ``ed_128``
+     - A hole held until the window fills, its NAK lost twice; E - D
+       reaches 128 when it is filled, and delivery is exact.
+   * - ``retrain_mid_replay``
+     - Eight flits dropped; the link is lost as their selective replay
+       starts.
+   * - ``burst_25_26``
+     - Eight 25-bit bursts, each corrected, and six 26-bit bursts that put
+       two bad bytes in one interleave, each rejected and replayed.
+   * - ``hdr_impossible``
+     - Five data flits that pass code and CRC with an impossible header
+       (type, NAK kind 3, count 0, SEQ, ACK); each counts HDR_ERR and is
+       replayed.
+   * - ``tlast_early``, ``tlast_late``
+     - Frames with TLAST on beat 1, 2 or 3, or on beat 5, 6 or 7, among
+       good flits; FRAMING counts each, the interrupt is set, and the good
+       flits around them are delivered exactly.
+   * - ``peer_reset``
+     - B reset for a random time in mid-traffic; A's lost counts are
+       exact and traffic resumes.
+   * - ``pause_w1``, ``pause_w128``
+     - A 3,000-cycle TVALID pause after beat 1 of a flit with REPLAY_TIMER
+       at 400, at WINDOW 1 and 128 (finding 1); no partial flit is
+       replayed.
+   * - ``peer_reset_inits``
+     - B reset with traffic in flight, so that four or more of its INITs
+       are in flight; A flushes once, and its TX_LOST and RX_LOST match
+       the model exactly (finding 2).
+   * - ``reset_mid_flit``
+     - A reset after beats 0 and 1 of a flit, whose rest then arrives as a
+       short frame, then a short and a long frame, each followed by five
+       flits that must be delivered exactly (finding 3).
+   * - ``retrain_resume``
+     - Every flit from A uncorrectable until a retrain starts, then clean;
+       exactly one retrain, and STATUS.REWINDS and RETRAINS zero after
+       recovery (finding 4).
+   * - ``one_way_failed``
+     - Every flit from A uncorrectable; A makes RETRAIN_LIMIT retrains and
+       enters FAILED with its interrupt, and CTRL.REINIT recovers it
+       (finding 4).
+   * - ``reset_a``, ``reset_b``
+     - One block reset alone in mid-traffic. An APB write of WINDOW has its
+       setup cycle end at the first edge after the reset and must complete
+       at the next edge and take effect; a transmit beat is offered and a
+       received flit with one bad byte starts at that edge, and neither may
+       be taken.
+   * - ``fl_model_m1_ack_passes_goback``
+     - REPLAY_TIMER at 100, below the round trip, so rewinds race acks; no
+       replay of an acked flit, exact delivery.
+   * - ``fl_model_m2_ack_passes_range``
+     - Dropped flits with REPLAY_TIMER at 130 and ACK_BOUND at 4, so
+       selective NAKs meet acks of their replays; no replay of an acked
+       flit.
+   * - ``fl_model_m3_goback_nothing_missing``
+     - Runs of 16 lost flits filled by timer rewinds before the go-back NAK
+       leaves; no header error at A.
+   * - ``fl_model_m4_lost_nak_no_held_flit``
+     - The last three flits of a burst and the flit carrying their NAK are
+       lost; they must be resent without a timer rewind.
+   * - ``fl_model_p1_bypass_moves_e``, ``fl_model_p2_read_meets_write``,
+       ``fl_model_p3_bypass_behind_delivery``
+     - Holes of one flit filled while the flits after them arrive at swept
+       spacings, so the replay meets bypasses and deliveries at every
+       phase; exact delivery and ``m_axis`` beat order.
+   * - ``random``
+     - Random load, TVALID gaps, bad frames, every kind of channel fault,
+       retrains by request and by link loss and register changes under
+       traffic, for 30,000 cycles, then drained; on four seeds.
+
+Figures
+-------
+
+Each figure is printed by its test with its target, and a missed target
+fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 20 34
+
+   * - Figure
+     - Target
+     - Make target
+   * - Payload goodput, both directions loaded, 20,000 cycles
+     - at least 91%
+     - ``make fltop-goodput``
+   * - Goodput with correctable errors in one flit of 10, against the
+       error-free figure of the same run
+     - at least 99%
+     - ``make fltop-correctable``
+   * - Goodput with one flit in 100 uncorrectable, against the error-free
+       figure of the same run
+     - at least 95%
+     - ``make fltop-uncorrectable``
+   * - Transmit latency, first upper beat to first PHY beat, unloaded
+     - at most 10 cycles
+     - ``make fltop-latency``
+   * - Receive latency, last PHY beat to first delivered beat, unloaded
+     - at most 12 cycles
+     - ``make fltop-latency``
+   * - First replayed flit after link-up, retrains up to 2,000 cycles
+     - at most 8 cycles
+     - ``make fltop-retrain``
+
+Cover points
+------------
+
+The testbench samples one covergroup with a bin for each cover point and
+prints the points each test reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Event
+     - Test
+   * - ``CP_SEQ_WRAP``
+     - Data flit 1023 sent
+     - ``goodput``
+   * - ``CP_CORRECTED``, ``CP_CORRECTED_4``
+     - A flit passes with bytes corrected, with four corrected
+     - ``correctable``
+   * - ``CP_BURST_25``, ``CP_BURST_26_REJECTED``
+     - A 25-bit burst corrected, a 26-bit burst rejected
+     - ``burst_25_26``
+   * - ``CP_UNCORR``, ``CP_CRC_ERR``, ``CP_HDR_ERR``
+     - A flit fails the code, the CRC after correction, the header checks
+     - ``uncorrectable``, ``random``, ``hdr_impossible``
+   * - ``CP_CUT``, ``CP_DROP``
+     - A received flit cut short, a flit dropped in the channel
+     - ``retrain``, ``holes3``
+   * - ``CP_DUP``
+     - A duplicate passes
+     - ``retrain``
+   * - ``CP_SNAK_SENT``, ``CP_SNAK_RANGE``, ``CP_GNAK_SENT``
+     - A selective NAK, one of more than one flit, a go-back NAK sent
+     - ``holes3``, ``retrain_mid_replay``, ``nakq_overflow``
+   * - ``CP_HOLE_TIMER``, ``CP_HOLE_TIMER_WRAP``
+     - A selective NAK sent again for the same number, at the wrap
+     - ``nak_lost_wrap``
+   * - ``CP_REPLAY_SELECTIVE``, ``CP_REPLAY_CORRUPTED``
+     - A selective replay, a replay damaged in the channel
+     - ``rpl_corrupt``
+   * - ``CP_GOBACK``, ``CP_TIMER_REWIND``
+     - A go-back, one started by the replay timer
+     - ``nakq_overflow``, ``one_way_failed``
+   * - ``CP_THREE_HOLES``, ``CP_NAKQ_OVERFLOW``, ``CP_ED_128``
+     - Three holes between E and H, a go-back from a full NAK queue, E - D
+       at 128
+     - ``holes3``, ``nakq_overflow``, ``ed_128``
+   * - ``CP_RETRAIN``, ``CP_RETRAIN_MID_REPLAY``, ``CP_LINK_LOSS``
+     - A retrain, one during a selective replay, a link loss without a
+       request
+     - ``retrain``, ``retrain_mid_replay``
+   * - ``CP_FAILED``, ``CP_FAILED_TIMEOUT``
+     - FAILED by the retrain limit, by the retrain time-out
+     - ``one_way_failed``
+   * - ``CP_FLUSH_PEER_INIT``, ``CP_FLUSH_REINIT``, ``CP_INIT_REPEATED``
+     - A flush for a new peer session, one by software, a repeated INIT
+       answered without a flush
+     - ``peer_reset_inits``, ``one_way_failed``
+   * - ``CP_LOST_TX``, ``CP_LOST_RX``, ``CP_FRAME_FLUSHED``
+     - A flush that counts transmit or receive losses, one that cuts a
+       frame
+     - ``peer_reset``
+   * - ``CP_FRAME_EARLY``, ``CP_FRAME_LATE``, ``CP_TVALID_PAUSE``
+     - Frames with TLAST early or late, a long TVALID pause in a flit
+     - ``tlast_early``, ``tlast_late``, ``pause_w1``
+   * - ``CP_WINDOW_FULL``, ``CP_WINDOW_ONE``
+     - A first beat that fills the window, WINDOW at 1
+     - ``pause_w1``
+   * - ``CP_RESET_FIRST_CYCLE``
+     - Accesses in the first cycle after a reset
+     - ``reset_a``
+   * - ``CP_CTRL_IN_ARRIVAL``
+     - A control flit takes the boundary while a data flit arrives
+     - ``latency``
+   * - ``CP_REG_UNDER_TRAFFIC``
+     - A register written under traffic
+     - ``random``
