@@ -591,7 +591,7 @@ class fl_model;
     unsure = uncertain(s, last, t);
 
     // Ack, then NAK
-    use_ack(s, h.ack, t);
+    use_ack(s, h.ack, t, unsure);
     if (h.nak == PAL_FL_NAK_SEL) begin
       m.last_snak_used = t;
       m.cnt[PAL_FL_CNT_SNAK_RCVD]++;
@@ -612,7 +612,8 @@ class fl_model;
     step_e(s);
   endfunction
 
-  function void use_ack(int s, bit [9:0] ack, longint t);
+  // An ack the block may not have used is not taken as a bound for replays
+  function void use_ack(int s, bit [9:0] ack, longint t, bit unsure);
     fl_side m;
     longint a;
     m = side[s];
@@ -623,7 +624,7 @@ class fl_model;
     end
     if (a <= m.oldest_abs) return;
     m.oldest_abs = a;
-    m.note_oldest(t);
+    if (!unsure) m.note_oldest(t);
     m.rewinds  = 0;
     m.retrains = 0;
     // A timer expiry this close to the ack may have fallen on either side of it
