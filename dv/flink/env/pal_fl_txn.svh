@@ -223,6 +223,7 @@ class fl_cfg;
     nak_retry < replay_timer;
     ack_bound inside {[0 : 200]};
     refresh inside {[16 : 4000]};
+    refresh < replay_timer;
     retrain_thresh inside {[1 : 16]};
     retrain_limit inside {[1 : 8]};
     retrain_timeout inside {[3000 : 20000]};

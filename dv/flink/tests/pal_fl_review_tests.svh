@@ -298,7 +298,7 @@ class fl_test_random extends fl_test;
         ))
           0: env.apb[s].write(PAL_FL_REG_WINDOW, $urandom_range(128, 1));
           1: env.apb[s].write(PAL_FL_REG_ACK_BOUND, $urandom_range(200));
-          2: env.apb[s].write(PAL_FL_REG_REFRESH, $urandom_range(4000, 16));
+          2: env.apb[s].write(PAL_FL_REG_REFRESH, $urandom_range(env.cfg.replay_timer - 1, 16));
           default:
           env.apb[s].write(PAL_FL_REG_NAK_RETRY, $urandom_range(env.cfg.replay_timer - 1, 200));
         endcase
