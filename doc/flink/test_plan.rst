@@ -289,9 +289,11 @@ Tests
        lost; they must be resent without a timer rewind.
    * - ``fl_model_p1_bypass_moves_e``, ``fl_model_p2_read_meets_write``,
        ``fl_model_p3_bypass_behind_delivery``
-     - Holes of one flit filled while the flits after them arrive at swept
-       spacings, so the replay meets bypasses and deliveries at every
-       phase; exact delivery and ``m_axis`` beat order.
+     - 24 holes of one flit filled while in-order flits keep arriving at
+       random spacings, at 20%, 90% and 50% load, so that replays meet
+       bypasses and deliveries from the buffer; exact delivery and
+       ``m_axis`` beat order. The phases are drawn at random, not forced,
+       and the ports do not show which phases were reached.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss and register changes under

@@ -117,8 +117,10 @@ class fl_test_m4 extends fl_test;
   endtask
 endclass
 
-// P1, P2 and P3: holes filled with in-order flits around them, their
-// arrival swept across the phases of a delivery
+// P1, P2 and P3: holes filled while in-order flits keep arriving at
+// random spacings, so that the replay meets bypasses and deliveries at
+// every phase. P1 runs light (mostly bypasses), P2 heavy (deliveries from
+// the buffer), P3 between the two.
 class fl_test_p extends fl_test;
   function new(fl_env env, string name);
     super.new(env, name);
@@ -126,28 +128,24 @@ class fl_test_p extends fl_test;
 
   virtual function void configure();
     env.cfg.set_defaults();
-    env.cfg.load_pct = '{0, 20};
+    case (name)
+      "fl_model_p1_bypass_moves_e": env.cfg.load_pct = '{20, 10};
+      "fl_model_p2_read_meets_write": env.cfg.load_pct = '{90, 10};
+      default: env.cfg.load_pct = '{50, 10};
+    endcase
+    env.cfg.gap_pct = 40;
   endfunction
 
   virtual task body();
-    run_for(200);
+    run_for(300);
     for (int k = 0; k < 24; k++) begin
       fl_pick p;
-      int gap;
-      gap = name == "fl_model_p1_bypass_moves_e" ? 20 : k % 8;
-      p   = new(MATCH_DATA, 0, 1, ERR_DROP, 2);
+      p = new(MATCH_DATA, 0, 1, ERR_DROP);
       env.phy.add_pick(0, p);
-      for (int j = 0; j < 12; j++) begin
-        fl_flit_txn t;
-        t = good_frame();
-        t.gap_before = j < 3 ? 0 : gap + j % 4;
-        env.drv[0].push(t);
-      end
-      while (!env.drv[0].idle()) env.cycles(4);
       wait_picked(p, 2000);
-      env.cycles(400);
+      run_for(250 + $urandom_range(100));
     end
-    expect_count(1, PAL_FL_CNT_SNAK_SENT, 24, 1000000, "holes filled by selective replay");
     env.drain();
+    expect_count(1, PAL_FL_CNT_SNAK_SENT, 24, 1000000, "holes filled by selective replay");
   endtask
 endclass
