@@ -73,6 +73,7 @@ class fl_side;
   longint flush_cycle;
   longint repeat_until;
   longint last_snak_used;
+  longint replay_due[longint];
   longint last_goback;
   bit need_init_ack;
   longint oldest_cycle[$];
@@ -125,6 +126,7 @@ class fl_side;
     held.delete();
     maybe.delete();
     store.delete();
+    replay_due.delete();
   endfunction
 
   function void reset_all();
@@ -197,6 +199,7 @@ class fl_model;
   localparam int FLUSH_GRACE = 8;
   localparam int REQ_DELAY = 6;
   localparam int RPL_MARGIN = 5;
+  localparam int REPLAY_BOUND = 1200;
   localparam int REPEAT_WINDOW = 256;
 
   fl_side side[2];
@@ -398,7 +401,26 @@ class fl_model;
       enter_failed(s, t);
       cov.hit(CP_FAILED_TIMEOUT);
     end
-    if (m.state != LK_ACTIVE) return;
+    if (m.state != LK_ACTIVE) begin
+      // Deadlines restart when the link is back
+      foreach (m.replay_due[n]) m.replay_due[n] = t + REPLAY_BOUND;
+      return;
+    end
+    begin
+      longint gone[$];
+      foreach (m.replay_due[n]) begin
+        if (n < m.oldest_abs) gone.push_back(n);
+        else if (m.replay_due[n] < t) begin
+          fail(s, $sformatf(
+               "flit %0d, named by a selective NAK, not replayed in %0d cycles",
+               n % 1024,
+               REPLAY_BOUND
+               ));
+          gone.push_back(n);
+        end
+      end
+      foreach (gone[i]) m.replay_due.delete(gone[i]);
+    end
     if (m.unacked() > 0) begin
       m.rt_count++;
       if (m.rt_count >= m.replay_timer) begin
@@ -593,7 +615,12 @@ class fl_model;
     // Ack, then NAK
     use_ack(s, h.ack, t, unsure);
     if (h.nak == PAL_FL_NAK_SEL) begin
+      longint f;
       m.last_snak_used = t;
+      f = fl_side::near(m.oldest_abs, h.nak_first);
+      for (longint n = f; n < f + h.nak_cnt; n++)
+      if (n >= m.oldest_abs && n < m.next_abs && !m.replay_due.exists(n))
+        m.replay_due[n] = t + REPLAY_BOUND;
       m.cnt[PAL_FL_CNT_SNAK_RCVD]++;
       if (unsure) m.slack_lo[PAL_FL_CNT_SNAK_RCVD]++;
     end
@@ -898,6 +925,7 @@ class fl_model;
         m.next_abs++;
       end else if (a < m.next_abs && a >= m.next_abs - PAL_FL_WINDOW_MAX) begin
         m.cnt[PAL_FL_CNT_REPLAYED]++;
+        m.replay_due.delete(a);
         if (m.last_snak_used > m.last_goback) cov.hit(CP_REPLAY_SELECTIVE);
         // An ack that passes the replay pointer moves it up, so a replay
         // bound a few cycles after the ack was used is never below it
