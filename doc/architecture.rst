@@ -148,16 +148,122 @@ replay pointer is presented the next cycle, and the packer then takes the
 usual commit, read and output stages (5 cycles), so the replayed flit
 starts 7 cycles after the check, or at the next flit boundary if a flit
 is on the wire. A flit that touches five cells needs a fifth read and can
-start one cycle later. On a retrain the replay controller presents the
-oldest unacked descriptor while the link is down, and the packer commits
-it as soon as ``lk_tx_en`` rises with ``phy_link_up``, so the first
-replayed beat leaves 7 or 8 cycles after link-up (limit 8). Its cells are
-not fetched ahead of link-up.
+start one cycle later.
+
+On a retrain the replay controller moves its pointer to the oldest unacked
+flit on entry to RETRAIN and presents that descriptor two cycles later.
+The packer takes it while the link is down, reads its cells and keeps the
+flit as four aligned beats in a hold in the beat stage (2,048 flip-flops).
+It skips the first cycle of RETRAIN, because the descriptor shown in that
+cycle can still be the one from before the pointer moved. The ack, NAK and
+credit fields are not held. They are bound, and both CRCs computed, as the
+held flit leaves, as for any other flit. The held flit goes at the first
+boundary at which a data flit may start, unless link control asks for an
+INIT or INIT_ACK, and its first beat is sampled 3 cycles after link-up
+(``make top-retrain``, limit 8). If the link comes up while the cells are
+still being read, beat 0 goes straight on when the link is open as it
+reaches the beat stage, and otherwise the flit waits until the hold is
+full. While a flit is held or on its way to the hold, the packer commits
+no other data or normal control flit, because a normal control flit would
+already carry the sequence number after the held one. A flush empties the
+hold, and so does the entry to another retrain, after which the oldest
+flit is fetched again.
 
 The ack walk frees one descriptor per cycle and up to four cells per
 cycle. A flit takes four cycles on the wire, so the walk keeps up with
 any ack pattern. The window check runs ahead of commit by a pipeline of at
 most two flits, which the 32 descriptors of headroom absorb.
+
+Egress scheduler
+----------------
+
+The egress scheduler in ``pal_rxbuf`` picks at most one class per cycle
+and sends the head cell of its queue to the receive store's read port. A
+scheduled beat keeps a place in its class's count from the cycle it is
+scheduled until the edge at which the die takes it. A class may hold
+``PAL_XOFF_BEATS`` (5) places, and all classes together six, which is
+the depth of the output FIFO that keeps beats while ``m_axis_tready`` is
+low. The class's limit is also the XOFF bound, because the scheduler
+never picks a class whose sampled XOFF is high and every beat past it
+will leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step of one beat
+   * - 0
+     - Class choice from the XOFF sampled at the edge before and the
+       places left, dequeue of head-cache entry 0.
+   * - 1
+     - Read request register and the bank check against the cell write.
+       The cell is freed and its credit released when the read is taken.
+   * - 2
+     - Macro read from the registered address.
+   * - 3
+     - Macro output, bank select.
+   * - 4
+     - Read data register, beat on ``m_axis`` (or into the output FIFO).
+   * - 5
+     - A beat taken at the edge that ends cycle 4 has freed its place,
+       and the class can be chosen for it.
+
+A place therefore comes back five cycles after it was taken, and five
+places let one class alone be chosen in every cycle. Every beat of a
+class that XOFF stops is already counted in those five, and with TREADY
+high four of them are still to leave when XOFF is sampled.
+
+Three ways of reaching one beat per cycle for one class were weighed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Approach
+     - Outcome
+   * - Shorten the loop to three cycles
+     - Rejected. The read alone takes three cycles, so the class choice
+       would have to drive the store address in the cycle that
+       ``m_xoff`` and ``m_axis_tready`` arrive. That puts the round-robin
+       search, the head-cache select and the bank check between the
+       input ports and the macro inputs in one cycle, which the pipeline
+       is built to avoid at 400 MHz.
+   * - Fetch ahead and squash
+     - Rejected. The bound stays at three, but dequeue, cell free and
+       credit release must wait until a beat leaves, the scheduler must
+       read up to five head-cache entries ahead where four are visible,
+       and squashed cells need a second read that meets bank conflicts
+       again. It adds a squash and re-fetch path to the scheduler.
+   * - Raise the bound to five beats
+     - Chosen. The per-class counters grow by one bit, and the room left
+       in each is registered with the counts, so no compare sits in front
+       of the class choice. The read path and the release timing are
+       unchanged, and the scheduler keeps more than 800 ps of slack
+       before buffering (``make synth-rxbuf``). The cost falls on the
+       die, which must take five beats of each class after it raises XOFF
+       instead of three, 40 beats (2.5 KB) over eight classes instead of
+       24.
+
+The bound may not exceed eight beats, the most that the die holds of each
+class, so a later change to the store read latency has three beats of
+room.
+
+One class alone
+~~~~~~~~~~~~~~~
+
+With every register at its reset value and one class loaded in both
+directions, ``make top-goodput_one_class`` (lossless) and ``make
+top-goodput_one_class_be`` (best-effort) measure 93.75% of the raw rate
+at the far egress, which is the payload share of a flit (15 slots of 16).
+The die credits (CREDIT_CAP 64), the admission thresholds (MIN 64, ALPHA
+3), deficit round robin (QUANTUM 15) and the far-end credit loop therefore
+do not hold the class below the link in those runs. The far-end credit in use peaks at 46 of the 128 cells of
+CREDIT_LIMIT and RX_ALLOC, so the credit loop has room. The testbench die
+uses each die credit at once, so the run does not show how slow a die can
+be before CREDIT_CAP (64 at reset) limits it. At one credit per cycle, 64
+outstanding credits cover a die that takes up to about 64 cycles from a
+credit to its beat, which is an estimate and was not run.
 
 Memories
 --------
@@ -228,7 +334,8 @@ Link control (``pal_lnk``) to the other units
    * - ``lk_retrain_start``
      - Pulse on entry to RETRAIN. The replay controller moves its replay
        pointer to the oldest unacked flit and presents that descriptor, so
-       the packer can fetch its cells while the link is down.
+       the packer can fetch its cells while the link is down. The packer
+       does not use this pulse. It sees the entry in ``lk_state``.
    * - ``lk_relink``
      - Pulse when ``phy_link_up`` rises and the link returns to ACTIVE after
        a retrain. The receive checker clears its NAK-sent state.
@@ -297,7 +404,8 @@ Packer and replay controller (``pal_rpl``)
    * - ``rp_rpl_valid`` and ``rp_rpl_*``
      - The next flit to replay, with its original number and layout. While
        it is high the packer sends no new data flit. ``pk_rpl_take`` pulses
-       when the packer has taken it; the next descriptor may follow a few
+       when the packer has taken it, at a data boundary in ACTIVE or, for
+       the oldest flit, in RETRAIN; the next descriptor may follow a few
        cycles later.
    * - ``rp_oldest``
      - Oldest unacked sequence number (``rp_next_seq`` when none is
@@ -343,7 +451,8 @@ Packer, coalescer (``pal_coal``) and link control
        for. It is raised in the same cycle as ``pk_commit_valid``.
    * - ``pk_ctrl_done``, ``pk_tx_idle``
      - The requested INIT or INIT_ACK flit was committed (pulse); no flit is
-       on the wire or in the packer pipeline.
+       on the wire or in the packer pipeline. A replayed flit that waits in
+       the hold for link-up counts as idle, so a new retrain can start.
    * - ``pk_flit_sent``, ``pk_nak_sent``, ``pk_lost``
      - Counter events: a flit left, a flit carrying the NAK flag left, a
        cell was discarded by a flush.

@@ -151,7 +151,7 @@ proves the routed netlist equal to the RTL.
    make pnr                # every unit, then a count of failures
    make pnr-coal           # one unit
 
-The full design has about 137,000 cells, past the 40,000 at which the
+The full design has about 144,000 cells, past the 40,000 at which the
 requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
 ``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
@@ -237,8 +237,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree (138,109 cells,
-23,847 registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree (144,270 cells,
+25,927 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -284,7 +284,9 @@ Results
 -------
 
 The synthesis figures below, for the full design and for each unit, were
-measured on the RTL in this tree. The layout figures are marked with the
+measured on the RTL in this tree, except that every unit but the packer
+was measured before the packer gained the hold for a replayed flit
+fetched during a retrain. The layout figures are marked with the
 revision they were measured on. Slack is in ps and area in um2. Synthesis
 slack is the gated figure, with the layout estimate. Layout slack is the
 worst over the WC and BC corners after routing.
@@ -297,28 +299,35 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 27
+     - 94
    * - Worst path slack before buffering
-     - -236.4
+     - -182.7
    * - Total negative slack before buffering
-     - -1,483.1
+     - -2,528.9
    * - Cells
-     - 138,109
+     - 144,270
    * - Registers
-     - 23,847
+     - 25,927
    * - Cell area
-     - 87,971.7
+     - 88,972.5
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-The worst path of the full design runs from a class's usage register
-through the minimum-gap and free-pool sums of the admission accounting
-(``u_adm.u_acct``). It meets the clock by the estimate with little to
-spare.
+The worst path of the full design runs from the registered best-effort
+packet limit through the pool sums of the admission accounting to a
+class's usage register (``u_adm.u_acct``). It meets the clock by the
+estimate with little to spare. Before the packer gained the hold, the same
+run gave a worst slack of 27 ps and a worst path of -236.4 ps, from a
+usage register through the minimum-gap and pool sums. The admission unit
+was not edited, so the difference lies in how synthesis optimised the
+larger design.
 
-Synthesis of each unit alone (``make synth-units``):
+Synthesis of each unit alone (``make synth-units``). The pack row was
+measured again with ``make synth-pack`` after the packer gained the hold
+for a replayed flit fetched during a retrain, and the other rows are from
+before that change, which touched no other unit.
 
 .. list-table::
    :header-rows: 1
@@ -338,10 +347,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 20
      - PASS
    * - pack
-     - 447
-     - 516.2
-     - 17,889
-     - 2,672.2
+     - 268
+     - 290.8
+     - 24,013
+     - 3,636.0
      - 0
      - PASS
    * - rpl
@@ -366,10 +375,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 0
      - PASS
    * - rxbuf
-     - 45
-     - -120.8
-     - 42,303
-     - 28,956.6
+     - 13
+     - -190.7
+     - 41,450
+     - 28,923.4
      - 10
      - PASS
    * - lnk
@@ -385,7 +394,9 @@ the RTL in this tree. Cells are the standard cells after layout, buffers and
 tap cells included. Every routed netlist was proved equal to its RTL. The
 admission unit is laid out at 30% core utilization and the others at 40%,
 because at 40% global routing of the admission unit failed on congestion
-beside its register files (``syn/config.mk``).
+beside its register files (``syn/config.mk``). The pack row comes from
+``make pnr-pack`` on the packer with the hold, and the other units were not
+laid out again after that change.
 
 .. list-table::
    :header-rows: 1
@@ -411,12 +422,12 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
    * - pack
-     - 27,488
+     - 36,265
      - 0
-     - 7,350
-     - 719.6
-     - 23.6
-     - 30,361 of 30,361
+     - 9,869
+     - 613.9
+     - 20.4
+     - 38,961 of 38,961
      - 0
      - Equal
      - PASS
@@ -451,15 +462,15 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
    * - rxbuf
-     - 81,680
+     - 77,542
      - 10
-     - 75,423
-     - 653.3
-     - 0.1
-     - 77,450 of 77,450
+     - 75,339
+     - 658.9
+     - -5.1
+     - 75,275 of 75,275
      - 0
      - Equal
-     - PASS
+     - FAIL
    * - lnk
      - 7,836
      - 0
@@ -471,8 +482,14 @@ beside its register files (``syn/config.mk``).
      - Equal
      - PASS
 
-The hold slack of ``rxbuf`` (0.1 ps, at a cell-store macro data pin at the
-fast corner) is the smallest margin of the layout.
+The ``rxbuf`` row is from ``make pnr-rxbuf`` after the egress XOFF bound
+was raised to five beats, and the other rows are from the RTL before that
+change. ``rxbuf`` misses hold by 5.1 ps (15.4 ps in all) at the cell-store
+macro data pins at the fast corner. The hold repair stops at the flow's
+limit on inserted buffers, which is a share of the cell count, in this run
+as it did in the one before. The RTL before the change passed in the same
+flow with 0.1 ps, and runs with HOLD_SLACK_MARGIN 10 and 30 missed by 7.7
+and 5.2 ps. The egress logic is not on these paths.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC
