@@ -27,3 +27,6 @@ sim_flags_random_init := --two-state=random:7 --two-state-module pal_bridge
 
 # The flit link codec loop starts both units from a random register state
 sim_flags_enc_loop := --two-state=random:7 --two-state-module pal_fl_enc --two-state-module pal_fl_dec
+# The receive sequencer's unit tests start from a random register and memory state
+sim_flags_rx := --two-state=random:7 --two-state-module pal_fl_rx
+sim_flags_rx_small := --two-state=random:7 --two-state-module pal_fl_rx
