@@ -71,6 +71,7 @@ class fl_cov;
       bins bits = {ERR_BITS};
       bins burst = {ERR_BURST};
       bins uncorr = {ERR_UNCORR};
+      bins miscorrect = {ERR_MISCORRECT};
       bins hdr = {ERR_HDR};
       bins drop = {ERR_DROP};
       bins cut = {ERR_CUT};

@@ -73,6 +73,9 @@ class fl_side;
   longint flush_cycle;
   longint repeat_until;
   longint last_snak_used;
+  longint fail_grace;
+  longint acc_at_flush;
+  longint flushes;
   longint replay_due[longint];
   longint last_goback;
   bit need_init_ack;
@@ -145,6 +148,7 @@ class fl_side;
     flush_cycle = -100;
     repeat_until = -1;
     last_snak_used = -1;
+    fail_grace = -100;
     last_goback = -1;
     need_init_ack = 0;
     expiry_cycle = -100;
@@ -200,6 +204,7 @@ class fl_model;
   localparam int REQ_DELAY = 6;
   localparam int RPL_MARGIN = 5;
   localparam int REPLAY_BOUND = 1200;
+  localparam int TIMER_SLACK = 8;
   localparam int REPEAT_WINDOW = 256;
 
   fl_side side[2];
@@ -444,7 +449,12 @@ class fl_model;
     // The request itself is seen at the PHY; only the limit is decided here
     if (m.rewinds > m.thresh) begin
       m.rewinds = 0;
-      if (m.retrains + 1 > m.limit) enter_failed(s, t);
+      if (m.retrains + 1 > m.limit) begin
+        // The expiry is predicted within a few cycles, so the block may
+        // still send and take flits that long
+        enter_failed(s, t);
+        m.fail_grace = t + TIMER_SLACK;
+      end
     end
   endfunction
 
@@ -511,6 +521,8 @@ class fl_model;
     longint lost_rx;
     m = side[s];
     lost_tx = longint'(m.acc.size()) - m.oldest_abs;
+    m.acc_at_flush = m.acc.size() + ((m.frame_open && !m.frame_flushed) ? 1 : 0);
+    m.flushes++;
     if (m.frame_open && !m.frame_flushed) begin
       lost_tx++;
       m.frame_flushed = 1;
@@ -777,7 +789,7 @@ class fl_model;
   function void first_beat(int s, longint t);
     fl_side m;
     m = side[s];
-    if (m.state != LK_ACTIVE && t - link_fall > 3) begin
+    if (m.state != LK_ACTIVE && t - link_fall > 3 && t > m.fail_grace) begin
       if (t - m.flush_cycle <= FLUSH_GRACE && m.flush_cycle >= 0) begin
         m.frame_open = 1;
         m.frame_flushed = 1;
@@ -857,7 +869,7 @@ class fl_model;
       m.need_init_ack = 0;
       return;
     end
-    if (m.state != LK_ACTIVE && !grace && start - link_fall > 2)
+    if (m.state != LK_ACTIVE && !grace && start - link_fall > 2 && start > m.fail_grace)
       fail(s, $sformatf("%s flit sent in link state %0d", h.ftype == 0 ? "data" : "control", m.state
            ));
     if (m.need_init_ack && m.flush_cycle >= 0 && start > m.flush_cycle + 2)

@@ -83,6 +83,7 @@ class fl_phy;
   longint init_flits[2];
   longint rx_data_last[2];
   longint first_data_after_up[2];
+  longint first_replay_after_up[2];
   bit first_after_up_replay[2];
   int seen_seq[2][1024];
   int snak_first[2][1024];
@@ -246,6 +247,8 @@ class fl_phy;
         first_data_after_up[d]   = start;
         first_after_up_replay[d] = cur_replay[d];
       end
+      if (first_replay_after_up[d] < 0 && start >= linkup_cycle && cur_replay[d])
+        first_replay_after_up[d] = start;
       if (h.seq == 10'd1023) cov.hit(CP_SEQ_WRAP);
     end
     if (h.ftype <= PAL_FL_TYPE_CTRL) begin
@@ -307,6 +310,7 @@ class fl_phy;
       if (up_next) begin
         linkup_cycle = now + 1;
         first_data_after_up = '{-1, -1};
+        first_replay_after_up = '{-1, -1};
       end else linkdown_cycle = now + 1;
       model.post_link(up_next, now + 1);
     end

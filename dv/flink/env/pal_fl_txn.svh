@@ -11,6 +11,7 @@ typedef enum int {
   ERR_BITS,
   ERR_BURST,
   ERR_UNCORR,
+  ERR_MISCORRECT,
   ERR_HDR,
   ERR_DROP,
   ERR_CUT
@@ -149,6 +150,25 @@ class fl_chan_err;
         end while (rs_decode(
             g, fixed, corr
         ));
+        f = g;
+      end
+      ERR_MISCORRECT: begin
+        // Two bad bytes in one interleave that the code takes for one, in
+        // bytes the CRC covers, so only the CRC can catch the flit
+        flit_t g;
+        flit_t fixed;
+        int corr;
+        int lane;
+        int p0;
+        int p1;
+        do begin
+          lane = $urandom_range(3);
+          p0 = $urandom_range(60);
+          p1 = $urandom_range(60);
+          g = bad_byte(bad_byte(f, lane, p0), lane, p1);
+        end while (p0 == p1 || !rs_decode(
+            g, fixed, corr
+        ) || fixed[8*PAL_FL_CRC_BYTE-1:0] == f[8*PAL_FL_CRC_BYTE-1:0]);
         f = g;
       end
       ERR_HDR:   f = bad_header(f);

@@ -252,6 +252,16 @@ class fl_test_burst_25_26 extends fl_test;
         env.model.fail(1, $sformatf("26-bit burst from byte %0d was not rejected", i));
       else env.cov.hit(CP_BURST_26_REJECTED);
     end
+    for (int k = 0; k < 3; k++) begin
+      fl_pick p;
+      longint crc;
+      p   = new(MATCH_DATA, 0, 1, ERR_MISCORRECT);
+      crc = env.model.side[1].cnt[PAL_FL_CNT_CRC_ERR];
+      env.phy.add_pick(0, p);
+      wait_picked(p, 1000);
+      env.cycles(80);
+      expect_count(1, PAL_FL_CNT_CRC_ERR, crc + 1, crc + 1, "miscorrection caught by the CRC");
+    end
     env.drain();
   endtask
 endclass

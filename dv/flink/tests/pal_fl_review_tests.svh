@@ -46,46 +46,53 @@ class fl_test_peer_reset_inits extends fl_test;
   endfunction
 
   virtual task body();
-    longint acc_a;
+    fl_pick hole;
     longint delivered_b;
     longint inits;
     longint flushes;
     bit [31:0] lost_tx;
     bit [31:0] lost_rx;
     run_for(1500);
-    env.load(0);
-    env.cycles(20);
-    acc_a = env.model.side[0].acc.size() + (env.model.side[0].frame_open ? 1 : 0);
+    env.progress("one flit from B lost, so A holds the flits behind it");
+    hole = new(MATCH_DATA, 0, 1, ERR_DROP);
+    env.phy.add_pick(1, hole);
+    wait_picked(hole, 1000);
+    env.cycles(60);
+    env.drv[1].enabled = 0;
     delivered_b = env.rxm[1].deliveries;
     inits = env.phy.init_flits[1];
-    flushes = env.cov.hits[CP_FLUSH_PEER_INIT];
+    flushes = env.model.side[0].flushes;
     env.progress("resetting B with traffic in flight");
-    env.load(1);
-    env.drv[1].enabled = 0;
     env.reset_side(1, 40);
     env.wait_both_active(4000);
     env.cycles(fl_model::LAG + 8);
     inits = env.phy.init_flits[1] - inits;
     $display("B sent %0d INIT or INIT_ACK flits before the session resumed", inits);
     if (inits < 4) env.model.fail(1, "fewer than four INITs in flight");
-    if (env.cov.hits[CP_FLUSH_PEER_INIT] - flushes != 1)
-      env.model.fail(0, $sformatf("A flushed %0d times", env.cov.hits[CP_FLUSH_PEER_INIT] - flushes
-                     ));
+    if (env.model.side[0].flushes - flushes != 1)
+      env.model.fail(0, $sformatf("A flushed %0d times", env.model.side[0].flushes - flushes));
     env.apb[0].read(PAL_FL_REG_COUNTERS + 4 * PAL_FL_CNT_TX_LOST, lost_tx);
     env.apb[0].read(PAL_FL_REG_COUNTERS + 4 * PAL_FL_CNT_RX_LOST, lost_rx);
-    if (lost_tx != env.model.side[0].cnt[PAL_FL_CNT_TX_LOST])
+    if (lost_tx != env.model.side[0].cnt[PAL_FL_CNT_TX_LOST] || env.model.side[0].slack_lo[PAL_FL_CNT_TX_LOST] != 0)
       env.model.fail(0, $sformatf(
                      "TX_LOST %0d, the model expects exactly %0d",
                      lost_tx,
                      env.model.side[0].cnt[PAL_FL_CNT_TX_LOST]
                      ));
-    if (lost_rx != env.model.side[0].cnt[PAL_FL_CNT_RX_LOST])
+    if (lost_rx != env.model.side[0].cnt[PAL_FL_CNT_RX_LOST] || lost_rx == 0)
       env.model.fail(0, $sformatf(
-                     "RX_LOST %0d, the model expects exactly %0d",
+                     "RX_LOST %0d, the model expects exactly %0d, at least one",
                      lost_rx,
                      env.model.side[0].cnt[PAL_FL_CNT_RX_LOST]
                      ));
-    $display("A lost %0d on transmit and %0d on receive", lost_tx, lost_rx);
+    // Every flit A took before its flush reached B's upper layer or was
+    // counted lost at A
+    $display(
+        "A took %0d flits before its flush, B delivered %0d of them, A lost %0d on transmit and %0d on receive",
+        env.model.side[0].acc_at_flush, delivered_b, lost_tx, lost_rx);
+    if (delivered_b > env.model.side[0].acc_at_flush ||
+        delivered_b + lost_tx < env.model.side[0].acc_at_flush)
+      env.model.fail(0, "flits taken before the flush neither delivered nor counted lost");
     run_for(1500);
     env.drain();
   endtask
@@ -214,6 +221,17 @@ class fl_test_one_way_failed extends fl_test;
     env.apb[0].write(PAL_FL_REG_CTRL, 32'h1);
     env.wait_both_active(4000);
     env.cfg.load_pct = '{60, 60};
+    run_for(2000);
+    env.drain();
+    env.progress("a retrain longer than RETRAIN_TIMEOUT");
+    for (int s = 0; s < 2; s++) env.apb[s].write(PAL_FL_REG_RETRAIN_TIMEOUT, 3000);
+    env.phy.train_len = 3500;
+    env.apb[0].write(PAL_FL_REG_CTRL, 32'h2);
+    env.wait_state(0, LK_FAILED, 6000);
+    env.wait_state(1, LK_FAILED, 200);
+    env.cycles(600);
+    for (int s = 0; s < 2; s++) env.apb[s].write(PAL_FL_REG_CTRL, 32'h1);
+    env.wait_both_active(4000);
     run_for(2000);
     env.drain();
   endtask
