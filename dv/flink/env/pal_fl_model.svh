@@ -75,6 +75,10 @@ class fl_side;
   longint last_snak_used;
   longint fail_grace;
   longint acc_at_flush;
+  payload_t old_acc[$];
+  range_t pre_flush;
+  longint lost_slack;
+  longint old_next;
   longint flushes;
   longint replay_due[longint];
   longint last_goback;
@@ -521,7 +525,21 @@ class fl_model;
     longint lost_rx;
     m = side[s];
     lost_tx = longint'(m.acc.size()) - m.oldest_abs;
+    if (trace)
+      $display(
+          "[%0d] model: %s flush: %0d accepted, oldest %0d, next %0d, frame open %b flushed %b",
+          t,
+          names[s],
+          m.acc.size(),
+          m.oldest_abs,
+          m.next_abs,
+          m.frame_open,
+          m.frame_flushed
+      );
     m.acc_at_flush = m.acc.size() + ((m.frame_open && !m.frame_flushed) ? 1 : 0);
+    m.old_acc = m.acc;
+    m.old_next = m.next_abs;
+    m.pre_flush = m.ranges();
     m.flushes++;
     if (m.frame_open && !m.frame_flushed) begin
       lost_tx++;
@@ -531,6 +549,8 @@ class fl_model;
     lost_rx = 0;
     foreach (m.store[k]) if (k >= m.d_abs) lost_rx++;
     m.cnt[PAL_FL_CNT_TX_LOST] += lost_tx;
+    m.slack_hi[PAL_FL_CNT_TX_LOST] += m.lost_slack;
+    m.lost_slack = 0;
     m.cnt[PAL_FL_CNT_RX_LOST] += lost_rx;
     if (lost_tx > 0) cov.hit(CP_LOST_TX);
     if (lost_rx > 0) cov.hit(CP_LOST_RX);
@@ -548,17 +568,35 @@ class fl_model;
     m.flush_cycle = t;
     m.retrains = 0;
     m.need_init_ack = 1;
-    // A new peer session keeps the block ACTIVE with a renewed tag; the
-    // tag and state of a software re-init changed at its write
+    // A new peer session keeps the block ACTIVE with a renewed tag; a
+    // software re-init enters INIT, or DOWN with the link down or in the
+    // reset hold
     if (by_peer) begin
       m.tag = m.tag + 1;
       m.repeat_until = t + REPEAT_WINDOW;
+    end else begin
+      if (link && t >= m.hold_end) begin
+        m.state = LK_INIT;
+        m.tag   = m.tag + 1;
+      end else m.state = LK_DOWN;
+      m.peer_valid = 0;
+      m.fresh = 0;
     end
   endfunction
 
   // ---------------------------------------------------------------------------
   // Receive side
   // ---------------------------------------------------------------------------
+
+  // A software re-init written in this cycle, still to be replayed
+  function bit reinit_pending(int s, longint t);
+    if (!buckets.exists(t)) return 0;
+    foreach (buckets[t][i])
+    if (buckets[t][i].kind == EV_WRITE && buckets[t][i].side == s &&
+        buckets[t][i].addr == PAL_FL_REG_CTRL && buckets[t][i].data[PAL_FL_CTRL_REINIT_BIT])
+      return 1;
+    return 0;
+  endfunction
 
   // The block may or may not use a flit that passes just as its link state
   // changes under it
@@ -576,7 +614,11 @@ class fl_model;
     bit unsure;
     m = side[s];
     if (m.in_reset) return;
-    j = judge(f, m.ranges());
+    // The ranges are those of the cycle before the flit passes, and the
+    // units restart their numbers in the cycle after the flush, so a flit
+    // that passes in the flush cycle or the next is judged against the old
+    // session. One that passes in the flush cycle is then dropped.
+    j = judge(f, (t >= m.flush_cycle && t <= m.flush_cycle + 1) ? m.pre_flush : m.ranges());
     h = j.hdr;
     cov.cg_rx.sample(j.verdict, j.corr_bytes, h.ftype);
     if (j.verdict == V_UNCORR) begin
@@ -596,10 +638,27 @@ class fl_model;
       return;
     end
     if (j.verdict == V_HDR) begin
+      if (trace)
+        $display(
+            "[%0d] model: %s header error, type %0d seq %0d ack %0d nak %0d/%0d+%0d, oldest %0d next %0d E %0d state %0d",
+            t,
+            names[s],
+            h.ftype,
+            h.seq,
+            h.ack,
+            h.nak,
+            h.nak_first,
+            h.nak_cnt,
+            m.oldest_abs[9:0],
+            m.next_abs[9:0],
+            m.e_abs[9:0],
+            m.state
+        );
       m.cnt[PAL_FL_CNT_HDR_ERR]++;
       cov.hit(CP_HDR_ERR);
       return;
     end
+    if (t == m.flush_cycle) return;
     if (trace)
       $display(
           "[%0d] model: %s passes type %0d seq %0d ack %0d nak %0d/%0d+%0d state %0d",
@@ -662,6 +721,9 @@ class fl_model;
       return;
     end
     if (a <= m.oldest_abs) return;
+    // The specification does not say whether a flit that passes in the
+    // cycle of a re-init write is used, so its ack may be lost to the flush
+    if (reinit_pending(s, t)) m.lost_slack += a - m.oldest_abs;
     m.oldest_abs = a;
     if (!unsure) m.note_oldest(t);
     m.rewinds  = 0;
@@ -789,6 +851,15 @@ class fl_model;
   function void first_beat(int s, longint t);
     fl_side m;
     m = side[s];
+    if (trace)
+      $display(
+          "[%0d] model: %s first beat, state %0d, %0d accepted, oldest %0d",
+          t,
+          names[s],
+          m.state,
+          m.acc.size(),
+          m.oldest_abs
+      );
     if (m.state != LK_ACTIVE && t - link_fall > 3 && t > m.fail_grace) begin
       if (t - m.flush_cycle <= FLUSH_GRACE && m.flush_cycle >= 0) begin
         m.frame_open = 1;
@@ -879,7 +950,15 @@ class fl_model;
     if (m.need_init_ack && start <= m.flush_cycle + 2) begin
       if (h.nak == PAL_FL_NAK_SEL) m.cnt[PAL_FL_CNT_SNAK_SENT]++;
       if (h.nak == PAL_FL_NAK_GOBACK) m.cnt[PAL_FL_CNT_GNAK_SENT]++;
-      if (h.ftype == PAL_FL_TYPE_DATA) m.slack_hi[PAL_FL_CNT_REPLAYED]++;
+      if (h.ftype == PAL_FL_TYPE_DATA) begin
+        longint a;
+        a = fl_side::near(m.old_next, h.seq);
+        m.slack_hi[PAL_FL_CNT_REPLAYED]++;
+        if (a >= m.old_acc.size() || m.old_acc[a] != f[PAL_FL_PAYLOAD_BYTES*8-1:0])
+          fail(s, $sformatf(
+               "flit %0d left after the flush without a payload of the old session", h.seq));
+        m.txhist[h.seq] = f[PAL_FL_PAYLOAD_BYTES*8-1:0];
+      end
       return;
     end
 
@@ -962,15 +1041,10 @@ class fl_model;
     m = side[s];
     case (addr)
       PAL_FL_REG_CTRL: begin
-        if (data[PAL_FL_CTRL_REINIT_BIT]) begin
-          if (link && t >= m.hold_end) begin
-            m.state = LK_INIT;
-            m.tag   = m.tag + 1;
-          end else m.state = LK_DOWN;
-          m.peer_valid = 0;
-          m.fresh = 0;
-          schedule_flush(s, t, 0);
-        end else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) retrain_entry(s, t);
+        // The state changes at the write and the flush follows; both are
+        // taken in the flush cycle, so flits bound before it count as old
+        if (data[PAL_FL_CTRL_REINIT_BIT]) schedule_flush(s, t, 0);
+        else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) retrain_entry(s, t);
       end
       PAL_FL_REG_IRQ_STATUS: m.irq_status &= ~data[2:0];
       PAL_FL_REG_IRQ_ENABLE: m.irq_enable = data[2:0];

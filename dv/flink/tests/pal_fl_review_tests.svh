@@ -307,7 +307,13 @@ class fl_test_random extends fl_test;
         if (pick < 4) env.phy.link_drop(env.phy.train_len);
         else env.apb[pick%2].write(PAL_FL_REG_CTRL, 32'h2);
         env.progress($sformatf("retrain of %0d cycles", env.phy.train_len));
-      end else if (pick < 20) begin
+      end else if (pick < 11) begin
+        env.progress($sformatf("software re-init of %s", env.model.names[pick%2]));
+        env.apb[pick%2].write(PAL_FL_REG_CTRL, 32'h1);
+      end else if (pick < 13) begin
+        env.progress($sformatf("reset of %s", env.model.names[pick%2]));
+        env.reset_side(pick % 2, $urandom_range(200, 20));
+      end else if (pick < 25) begin
         int s;
         s = pick % 2;
         env.cov.hit(CP_REG_UNDER_TRAFFIC);
