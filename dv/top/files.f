@@ -1,5 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/common
++incdir+dv/env
++incdir+dv/tests
 -f rtl/pal_bridge.f
 -f dv/models/models.f
 dv/checkers/pal_adm_chk.sv
@@ -17,4 +19,8 @@ dv/checkers/pal_rxchk_chk.sv
 dv/checkers/pal_skid_chk.sv
 dv/model/pal_link_pkg.sv
 dv/top/pal_top_pkg.sv
+dv/top/pal_tb_if.sv
+dv/env/pal_env_pkg.sv
+dv/tests/pal_tests_pkg.sv
+dv/top/pal_bridge_pair.sv
 dv/top/tb.sv
