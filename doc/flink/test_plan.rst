@@ -137,6 +137,8 @@ From these the model checks:
 * every new data flit carries the next accepted payload in order, and
   every replayed flit the payload of its number, never one whose ack was
   used more than five cycles before;
+* every unacked flit named by a used selective NAK is replayed within
+  1,200 cycles in ACTIVE;
 * no first beat is taken outside ACTIVE, past the window, or numbered more
   than 128 ahead of ``oldest``;
 * every ack sent lies between the last ack sent and E - 1, every selective
@@ -154,7 +156,12 @@ From these the model checks:
 A flush is counted in the cycle after the edge that decided it. At that
 point every accepted flit that is not acked, and a frame in progress, count
 in TX_LOST, and every held flit not yet delivered counts in RX_LOST. A
-delivery that started in the flush cycle is complete and not lost.
+delivery that started in the flush cycle is complete and not lost. The
+units restart their numbers in the cycle after the flush, so a flit that
+passes in the flush cycle or the next is judged against the ranges of the
+old session, and one that passes in the flush cycle is dropped. A frame
+whose first beat is taken in the flush cycle is taken as the first of the
+new session.
 
 The counters are exact, except in the cases below, where the model allows
 a slack of one per case and says so when it reports a mismatch:
@@ -164,7 +171,14 @@ a slack of one per case and says so when it reports a mismatch:
   design may or may not use;
 * TIMER_REWIND, when ack progress falls within four cycles of a replay
   timer expiry;
-* REPLAYED, for a replayed flit bound just before a flush.
+* REPLAYED, for a replayed flit bound just before a flush;
+* TX_LOST, by the flits that the ack of a flit passing in the cycle of a
+  CTRL.REINIT write releases, because the specification does not say
+  whether that flit is used.
+
+The model places a replay timer expiry within a few cycles, so when it
+predicts FAILED from the retrain limit it lets the block send and take
+flits for 8 more cycles.
 
 Checks that are always on
 -------------------------
@@ -213,8 +227,9 @@ Tests
        arrives (the plan review's finding 5).
    * - ``retrain``
      - Four retrains under load, of 2,000 cycles, 1 cycle and two random
-       lengths up to 2,000, by CTRL.RETRAIN and by link loss; the first
-       data flit after each link-up is a replay and its delay.
+       lengths up to 2,000, by CTRL.RETRAIN and by link loss; the delay
+       from each link-up to the first replayed flit on each side, and
+       whether a new flit left before it.
    * - ``rpl_corrupt``
      - A dropped flit whose selective replay is made uncorrectable as well;
        it is replayed again and delivered once.
@@ -235,8 +250,10 @@ Tests
      - Eight flits dropped; the link is lost as their selective replay
        starts.
    * - ``burst_25_26``
-     - Eight 25-bit bursts, each corrected, and six 26-bit bursts that put
-       two bad bytes in one interleave, each rejected and replayed.
+     - Eight 25-bit bursts, each corrected, six 26-bit bursts that put
+       two bad bytes in one interleave, each rejected and replayed, and
+       three flits with two bad bytes in one interleave that the code
+       miscorrects, each caught by the CRC.
    * - ``hdr_impossible``
      - Five data flits that pass code and CRC with an impossible header
        (type, NAK kind 3, count 0, SEQ, ACK); each counts HDR_ERR and is
@@ -253,9 +270,11 @@ Tests
        at 400, at WINDOW 1 and 128 (finding 1); no partial flit is
        replayed.
    * - ``peer_reset_inits``
-     - B reset with traffic in flight, so that four or more of its INITs
-       are in flight; A flushes once, and its TX_LOST and RX_LOST match
-       the model exactly (finding 2).
+     - One flit from B is lost, so that A holds the flits behind it, and B
+       is reset with traffic in flight. Four INITs of B are in flight, A
+       flushes once, its TX_LOST and RX_LOST (at least one) match the model
+       exactly, and every flit A took before the flush was delivered at B
+       or counted lost (finding 2).
    * - ``reset_mid_flit``
      - A reset after beats 0 and 1 of a flit, whose rest then arrives as a
        short frame, then a short and a long frame, each followed by five
@@ -267,7 +286,9 @@ Tests
    * - ``one_way_failed``
      - Every flit from A uncorrectable; A makes RETRAIN_LIMIT retrains and
        enters FAILED with its interrupt, and CTRL.REINIT recovers it
-       (finding 4).
+       (finding 4). Then a retrain of 3,500 cycles against a
+       RETRAIN_TIMEOUT of 3,000 puts both blocks in FAILED, and a re-init
+       of both recovers them.
    * - ``reset_a``, ``reset_b``
      - One block reset alone in mid-traffic. An APB write of WINDOW has its
        setup cycle end at the first edge after the reset and must complete
@@ -296,8 +317,9 @@ Tests
        and the ports do not show which phases were reached.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
-       retrains by request and by link loss and register changes under
-       traffic, for 30,000 cycles, then drained; on four seeds.
+       retrains by request and by link loss, software re-inits, resets of
+       one block and register changes under traffic, for 30,000 cycles,
+       then drained; on four seeds.
 
 Figures
 -------
