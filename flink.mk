@@ -22,7 +22,16 @@ FL_SEEDS_rx_small ?= 1 2 3 4 5 6 7 8
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
 # Top-level tests, chosen by +test=<name> in dv/flink/top and run as fltop-<name>
-FL_TOP_TESTS :=
+FL_TOP_TESTS := smoke regs goodput correctable uncorrectable latency retrain \
+                rpl_corrupt nak_lost_wrap holes3 nakq_overflow ed_128 retrain_mid_replay \
+                burst_25_26 hdr_impossible tlast_early tlast_late peer_reset \
+                pause_w1 pause_w128 peer_reset_inits reset_mid_flit retrain_resume \
+                one_way_failed reset_a reset_b \
+                fl_model_m1_ack_passes_goback fl_model_m2_ack_passes_range \
+                fl_model_m3_goback_nothing_missing fl_model_m4_lost_nak_no_held_flit \
+                fl_model_p1_bypass_moves_e fl_model_p2_read_meets_write \
+                fl_model_p3_bypass_behind_delivery random
+FL_SEEDS_random := 1 2 3 4
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
                 $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
