@@ -325,35 +325,84 @@ Figures
 -------
 
 Each figure is printed by its test with its target, and a missed target
-fails the test.
+fails the test. The measured values are from seed 1 on the first wired
+``pal_flink``, for A to B and B to A where they differ.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 20 34
+   :widths: 40 16 16 28
 
    * - Figure
      - Target
+     - Measured
      - Make target
    * - Payload goodput, both directions loaded, 20,000 cycles
      - at least 91%
+     - 92.19%, both ways
      - ``make fltop-goodput``
    * - Goodput with correctable errors in one flit of 10, against the
        error-free figure of the same run
      - at least 99%
+     - 100%, both ways, no flit replayed
      - ``make fltop-correctable``
    * - Goodput with one flit in 100 uncorrectable, against the error-free
        figure of the same run
      - at least 95%
+     - 98.64% and 99.16%
      - ``make fltop-uncorrectable``
    * - Transmit latency, first upper beat to first PHY beat, unloaded
      - at most 10 cycles
+     - 9 (8 with no control flit at the boundary)
      - ``make fltop-latency``
    * - Receive latency, last PHY beat to first delivered beat, unloaded
      - at most 12 cycles
+     - 7
      - ``make fltop-latency``
    * - First replayed flit after link-up, retrains up to 2,000 cycles
      - at most 8 cycles
+     - 7
      - ``make fltop-retrain``
+
+What was run
+------------
+
+``make flink-test`` passed every unit and top-level run, the top-level
+tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
+passed on seeds 2 to 5, and ``random`` on seeds 5 to 44. Every cover point
+was reached on seed 1. With two jobs the flit link's runs take about 30
+seconds of wall time and about 2.5 minutes of processor time, ``random``
+included.
+
+The testbench was built in Verilator 5.052 with every bound checker but
+the receive sequencer's, which Verilator refuses (a nonblocking
+assignment to an array of structures in a loop), and ``smoke`` and
+``peer_reset_inits`` passed there. Line and branch coverage was not
+measured, no test starts the blocks from a random register state, and
+there are no formal proofs or mutant runs of the whole block.
+
+Before the block was wired, the testbench was checked against a
+behavioural stand-in written from the specification outside the
+repository. Faults planted in copies of that stand-in (a wrong CRC bit, a
+missing DUP count, a replay from the wrong entry, a lost count one high, a
+skipped delivery and a window one too wide) were each caught by the test
+run against it.
+
+Notes on the specification
+--------------------------
+
+These cases are not failures, and the model accepts both readings:
+
+* At link-up after a retrain under load the block sends one new flit, 3
+  cycles after the edge that samples ``phy_link_up`` high, and the go-back
+  replay follows 4 cycles later. Go-back says that the replay goes ahead
+  of new flits, and Flit boundary that each boundary takes the first flit
+  that is ready.
+* Whether the ack of a flit that passes in the cycle of a CTRL.REINIT write
+  is used is not stated. The block does not use it, so the flits it would
+  have released count in TX_LOST.
+* Whether a first beat taken in the flush cycle of a new peer session
+  belongs to the old session (and counts in TX_LOST) or the new one is not
+  stated. The model takes it as the new session's first flit.
 
 Cover points
 ------------
@@ -416,7 +465,7 @@ prints the points each test reached.
    * - ``CP_LOST_TX``, ``CP_LOST_RX``, ``CP_FRAME_FLUSHED``
      - A flush that counts transmit or receive losses, one that cuts a
        frame
-     - ``peer_reset``
+     - ``peer_reset_inits``
    * - ``CP_FRAME_EARLY``, ``CP_FRAME_LATE``, ``CP_TVALID_PAUSE``
      - Frames with TLAST early or late, a long TVALID pause in a flit
      - ``tlast_early``, ``tlast_late``, ``pause_w1``
