@@ -369,9 +369,10 @@ What was run
 ``make flink-test`` passed every unit and top-level run, the top-level
 tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
 passed on seeds 2 to 5, and ``random`` on seeds 5 to 44. Every cover point
-was reached on seed 1. With two jobs the flit link's runs take about 30
-seconds of wall time and about 2.5 minutes of processor time, ``random``
-included.
+was reached on seed 1. Run one at a time, the 33 top-level tests other
+than ``random`` take 41 seconds of wall time and about 2.5 minutes of
+processor time, because the simulator runs several threads, and
+``random`` takes 10 seconds on its four seeds.
 
 The testbench was built in Verilator 5.052 with every bound checker but
 the receive sequencer's, which Verilator refuses (a nonblocking
