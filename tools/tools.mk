@@ -30,3 +30,6 @@ sim_flags_enc_loop := --two-state=random:7 --two-state-module pal_fl_enc --two-s
 # The receive sequencer's unit tests start from a random register and memory state
 sim_flags_rx := --two-state=random:7 --two-state-module pal_fl_rx
 sim_flags_rx_small := --two-state=random:7 --two-state-module pal_fl_rx
+# Both flit link blocks of the top-level test fl_random_init start from a
+# random register and memory state
+sim_flags_fl_random_init := --two-state=random:7 --two-state-module pal_flink
