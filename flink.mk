@@ -22,7 +22,7 @@ FL_SEEDS_rx_small ?= 1 2 3 4 5 6 7 8
 fl_seeds_of = $(or $(FL_SEEDS_$(1)),$(SEEDS))
 
 # Top-level tests, chosen by +test=<name> in dv/flink/top and run as fltop-<name>
-FL_TOP_TESTS := smoke regs goodput correctable uncorrectable latency retrain \
+FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable latency retrain \
                 rpl_corrupt nak_lost_wrap holes3 nakq_overflow ed_128 retrain_mid_replay \
                 burst_25_26 hdr_impossible tlast_early tlast_late peer_reset \
                 pause_w1 pause_w128 peer_reset_inits reset_mid_flit retrain_resume \
@@ -85,7 +85,7 @@ fltop-%:
 	@test -f dv/flink/top/files.f || { echo "no dv/flink/top/files.f"; exit 1; }
 	@for s in $(call fl_seeds_of,$*); do \
 	  echo "fltop $* seed $$s"; \
-	  $(call sim_run,dv/flink/top/files.f,tb,$$s) +test=$* || exit 1; \
+	  $(call sim_run,dv/flink/top/files.f,tb,$$s) +test=$* $(sim_flags_$*) || exit 1; \
 	done
 
 # Read each unit as synthesis does

@@ -139,6 +139,7 @@ class fl_env;
   longint limit;
   bit in_reset_prev[2];
   bit first_edge[2];
+  bit armed;
   string test_name;
 
   function new(virtual pal_fl_if va, virtual pal_fl_if vb);
@@ -156,6 +157,7 @@ class fl_env;
     end
     sb = new(model, apb[0], apb[1]);
     limit = 200000;
+    armed = 1;
   endfunction
 
   // Ports of a block in reset and at the first edge after it
@@ -178,8 +180,11 @@ class fl_env;
   endfunction
 
   // One clock edge: sample everything, then drive
+  // Before the first reset of a random start nothing is sampled or driven,
+  // and the inputs keep their start values
   function void tick();
     cycle++;
+    if (!armed) return;
     check_ports(cycle);
     for (int s = 0; s < 2; s++) begin
       txm[s].tick(cycle);

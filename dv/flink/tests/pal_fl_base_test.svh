@@ -3,6 +3,7 @@
 class fl_test;
   fl_env env;
   string name;
+  bit random_start;
 
   function new(fl_env env, string name);
     this.env = env;
@@ -16,6 +17,23 @@ class fl_test;
   endfunction
 
   virtual task body();
+  endtask
+
+  // Run both blocks from their start state, with the link down and every
+  // input idle, then leave the reset to bring_up. The bound checkers mean
+  // nothing before the first reset.
+  task free_run();
+    $assertoff(0);
+    env.armed = 0;
+    env.vif[0].rst_n = 1;
+    env.vif[1].rst_n = 1;
+    env.progress("both blocks running from their start state");
+    env.cycles(50);
+    env.armed = 1;
+    env.vif[0].rst_n = 0;
+    env.vif[1].rst_n = 0;
+    env.cycles(2);
+    $asserton(0);
   endtask
 
   // Reset both blocks, program them in the reset hold and wait for ACTIVE
@@ -33,6 +51,7 @@ class fl_test;
     configure();
     env.phy.train_len = env.cfg.retrain_len;
     $display("configuration: %s", env.cfg.describe());
+    if (random_start) free_run();
     bring_up();
     body();
     env.progress("final checks");

@@ -16,6 +16,15 @@ class fl_test_smoke extends fl_test;
   endtask
 endclass
 
+// Both blocks start from a random register and memory state (the
+// simulator's option for this test) and must come up clean after reset
+class fl_test_random_init extends fl_test_smoke;
+  function new(fl_env env, string name);
+    super.new(env, name);
+    random_start = 1;
+  endfunction
+endclass
+
 class fl_test_goodput extends fl_test;
   function new(fl_env env, string name);
     super.new(env, name);

@@ -19,6 +19,10 @@ package pal_fl_tests_pkg;
         fl_test_smoke t = new(env, name);
         return t;
       end
+      "fl_random_init": begin
+        fl_test_random_init t = new(env, name);
+        return t;
+      end
       "regs": begin
         fl_test_regs t = new(env, name);
         return t;
