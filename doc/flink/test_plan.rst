@@ -205,6 +205,12 @@ Tests
    * - ``smoke``
      - Both directions at half load for 3,000 cycles, drained, counters
        and state.
+   * - ``fl_random_init``
+     - Both blocks run for 50 cycles from a random register and memory
+       state (the simulator's random two-state start, set for this test in
+       ``tools/``) with the link down and the bound checkers off, then the
+       ``smoke`` test from reset. Start states 1 to 5, 7 and 9 were run and
+       pass, and the suite uses 7.
    * - ``regs``
      - Every register's reset value, read-back of every field with its
        width and the WINDOW clamp (0, 129, 0x100, 0x80000001), writes to
@@ -370,7 +376,7 @@ What was run
 tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
 passed on seeds 2 to 5, and ``random`` on seeds 5 to 44. Every cover point
 was reached on seed 1. Run one at a time, the 33 top-level tests other
-than ``random`` take 41 seconds of wall time and about 2.5 minutes of
+than ``random`` (``fl_random_init`` was added later) take 41 seconds of wall time and about 2.5 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
 
@@ -378,8 +384,8 @@ The testbench was built in Verilator 5.052 with every bound checker but
 the receive sequencer's, which Verilator refuses (a nonblocking
 assignment to an array of structures in a loop), and ``smoke`` and
 ``peer_reset_inits`` passed there. Line and branch coverage was not
-measured, no test starts the blocks from a random register state, and
-there are no formal proofs or mutant runs of the whole block.
+measured, and there are no formal proofs or mutant runs of the whole
+block.
 
 Before the block was wired, the testbench was checked against a
 behavioural stand-in written from the specification outside the
