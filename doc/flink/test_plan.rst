@@ -375,8 +375,8 @@ What was run
 ``make flink-test`` passed every unit and top-level run, the top-level
 tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
 passed on seeds 2 to 5, and ``random`` on seeds 5 to 44. Every cover point
-was reached on seed 1. Run one at a time, the 33 top-level tests other
-than ``random`` (``fl_random_init`` was added later) take 41 seconds of wall time and about 2.5 minutes of
+was reached on seed 1. Run one at a time, the 34 top-level tests other
+than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
 
