@@ -10,7 +10,10 @@ package pal_fl_env_pkg;
   `include "pal_fl_cov.svh"
   `include "pal_fl_agents.svh"
   `include "pal_fl_phy.svh"
+  `include "pal_fl_side.svh"
   `include "pal_fl_model.svh"
+  `include "pal_fl_model_rx.svh"
+  `include "pal_fl_model_tx.svh"
   `include "pal_fl_env.svh"
 
 endpackage
