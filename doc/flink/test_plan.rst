@@ -150,8 +150,8 @@ From these the model checks:
   flit is delivered once and in order, and no flit that failed a check is
   delivered;
 * the counters, the link state, the tags, the sequence registers and the
-  interrupt status at the end of each test, and the lost counts of every
-  flush.
+  interrupt status at the end of each test, including the flits that the
+  flushes counted lost.
 
 A flush is counted in the cycle after the edge that decided it. At that
 point every accepted flit that is not acked, and a frame in progress, count
@@ -164,14 +164,14 @@ whose first beat is taken in the flush cycle is taken as the first of the
 new session.
 
 The counters are exact, except in the cases below, where the model allows
-a slack of one per case and says so when it reports a mismatch:
+a slack and gives it when it reports a mismatch:
 
-* DUP, SNAK_RCVD and GNAK_RCVD, for a flit that passes within a few
+* DUP, SNAK_RCVD and GNAK_RCVD, one for each flit that passes within a few
   cycles of a fall of ``phy_link_up`` or a retrain request, which the
   design may or may not use;
-* TIMER_REWIND, when ack progress falls within four cycles of a replay
-  timer expiry;
-* REPLAYED, for a replayed flit bound just before a flush;
+* TIMER_REWIND, one each time ack progress falls within four cycles of a
+  replay timer expiry;
+* REPLAYED, one for each replayed flit bound just before a flush;
 * TX_LOST, by the flits that the ack of a flit passing in the cycle of a
   CTRL.REINIT write releases, because the specification does not say
   whether that flit is used.
