@@ -382,8 +382,8 @@ processor time, because the simulator runs several threads, and
 
 The testbench was built in Verilator 5.052 with every bound checker but
 the receive sequencer's, which Verilator refuses (a nonblocking
-assignment to an array of structures in a loop), and ``smoke`` and
-``peer_reset_inits`` passed there. Line and branch coverage was not
+assignment to an array of structures in a loop), and ``smoke``,
+``peer_reset_inits`` and ``hdr_impossible`` passed there. Line and branch coverage was not
 measured, and there are no formal proofs or mutant runs of the whole
 block.
 
