@@ -1,0 +1,403 @@
+// Transaction-level reference model of two flit link blocks back to back
+
+class fl_model;
+  localparam int LAG = 12;
+  localparam int PASS_DELAY = 5;
+  localparam int FLUSH_GRACE = 8;
+  localparam int REQ_DELAY = 6;
+  localparam int RPL_MARGIN = 5;
+  localparam int REPLAY_BOUND = 1200;
+  localparam int TIMER_SLACK = 8;
+  localparam int REPEAT_WINDOW = 256;
+
+  fl_side side[2];
+  fl_cov cov;
+  fl_event buckets[longint][$];
+  longint now;
+  longint model_time;
+  bit link;
+  longint link_fall;
+  longint link_rise;
+  longint req_cycles[2][$];
+  int errors;
+  int max_errors;
+  bit trace;
+  string names[2];
+
+  // Delivery record for the scoreboard and the figures
+  longint delivered[2];
+  longint delivered_in_window[2];
+  longint deliver_cycles[2][$];
+
+  function new(fl_cov cov);
+    this.cov = cov;
+    side[0] = new(0);
+    side[1] = new(1);
+    names = '{"A", "B"};
+    link = 1;
+    link_fall = -1000;
+    link_rise = 0;
+    max_errors = 20;
+  endfunction
+
+  function void fail(int s, string msg);
+    errors++;
+    if (errors <= max_errors) $error("[%0d] side %s: %s", now, names[s], msg);
+    if (errors == max_errors) $display("further errors are counted, not printed");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Observations, timestamped and replayed in order LAG cycles later
+  // ---------------------------------------------------------------------------
+
+  function fl_event post(ev_e kind, int s, longint cycle);
+    fl_event e;
+    e = new();
+    e.kind = kind;
+    e.side = s;
+    e.cycle = cycle;
+    buckets[cycle].push_back(e);
+    return e;
+  endfunction
+
+  function void post_reset(int s, longint cycle);
+    void'(post(EV_RESET, s, cycle));
+  endfunction
+
+  function void post_reset_end(int s, longint cycle);
+    void'(post(EV_RESET_END, s, cycle));
+  endfunction
+
+  function void post_link(bit up, longint cycle);
+    fl_event e;
+    e = post(EV_LINK, 0, cycle);
+    e.data = up;
+    if (up) link_rise = cycle;
+    else link_fall = cycle;
+  endfunction
+
+  // The block raises its request in its sixth cycle in RETRAIN, so the
+  // entry is replayed six cycles before the request is seen
+  function void post_req(int s, longint cycle);
+    void'(post(EV_REQ, s, cycle - REQ_DELAY));
+    req_cycles[s].push_back(cycle - REQ_DELAY);
+  endfunction
+
+  // A received flit passes or fails five cycles after its last beat
+  function void post_rx(int s, flit_t f, longint last);
+    fl_event e;
+    e = post(EV_RX, s, last + PASS_DELAY);
+    e.flit = f;
+    e.data = 32'(last);
+  endfunction
+
+  function void post_cut(int s, longint cycle);
+    void'(post(EV_CUT, s, cycle));
+  endfunction
+
+  function void post_write(int s, bit [11:0] addr, bit [31:0] data, longint cycle);
+    fl_event e;
+    e = post(EV_WRITE, s, cycle);
+    e.addr = addr;
+    e.data = data;
+  endfunction
+
+  function void post_first(int s, longint cycle);
+    void'(post(EV_FIRST, s, cycle));
+  endfunction
+
+  function void post_whole(int s, payload_t p, longint cycle);
+    fl_event e;
+    e = post(EV_WHOLE, s, cycle);
+    e.payload = p;
+  endfunction
+
+  function void post_bad(int s, longint cycle);
+    void'(post(EV_BAD, s, cycle));
+  endfunction
+
+  function void post_tx(int s, flit_t f, longint start);
+    fl_event e;
+    e = post(EV_TX, s, start);
+    e.flit = f;
+    e.data = 32'(start);
+  endfunction
+
+  function void post_deliver(int s, payload_t p, longint first);
+    fl_event e;
+    e = post(EV_DELIVER, s, first);
+    e.payload = p;
+    e.data = 32'(first);
+    delivered[s]++;
+    delivered_in_window[s]++;
+    deliver_cycles[s].push_back(first);
+  endfunction
+
+  // Advance the observation clock and replay what is LAG cycles old
+  function void tick(longint cycle);
+    now = cycle;
+    while (model_time <= now - LAG) begin
+      step(model_time);
+      model_time++;
+    end
+  endfunction
+
+  // Replay everything, for the end of a test
+  function void flush_all();
+    while (model_time <= now + 8) begin
+      step(model_time);
+      model_time++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model time
+  // ---------------------------------------------------------------------------
+
+  // A request is handled after the timers, so that the expiry that raised
+  // it is counted first
+  function void step(longint t);
+    fl_event reqs[$];
+    if (buckets.exists(t)) begin
+      for (int i = 0; i < buckets[t].size(); i++)
+      if (buckets[t][i].kind == EV_REQ) reqs.push_back(buckets[t][i]);
+      else handle(buckets[t][i], t);
+      buckets.delete(t);
+    end
+    for (int s = 0; s < 2; s++) timers(s, t);
+    foreach (reqs[i]) handle(reqs[i], t);
+  endfunction
+
+  function void handle(fl_event e, longint t);
+    case (e.kind)
+      EV_RESET: begin
+        side[e.side].reset_all();
+        if (trace) $display("[%0d] model: %s in reset", t, names[e.side]);
+      end
+      EV_RESET_END: begin
+        side[e.side].in_reset = 0;
+        side[e.side].hold_end = t + 256;
+      end
+      EV_LINK: link_event(e.data[0], t);
+      EV_RX: rx_flit(e.side, e.flit, longint'(e.data), t);
+      EV_CUT: if (!side[e.side].in_reset) side[e.side].cnt[PAL_FL_CNT_CUT]++;
+      EV_REQ: if (side[e.side].state == LK_ACTIVE) retrain_entry(e.side, t);
+      EV_WRITE: reg_write(e.side, e.addr, e.data, t);
+      EV_FIRST: first_beat(e.side, t);
+      EV_WHOLE: whole_flit(e.side, e.payload, t);
+      EV_BAD: bad_frame(e.side, t);
+      EV_TX: tx_flit(e.side, e.flit, longint'(e.data), t);
+      EV_FLUSH: flush(e.side, t, e.data[0]);
+      default: deliver(e.side, e.payload, longint'(e.data), t);
+    endcase
+  endfunction
+
+  // Link state, timers and the failed-replay count
+  function void timers(int s, longint t);
+    fl_side m;
+    m = side[s];
+    if (m.in_reset) return;
+    if (m.state == LK_DOWN && t >= m.hold_end && link) begin
+      m.state = LK_INIT;
+      if (m.fresh) m.tag = m.last_echo >= 0 ? 10'(m.last_echo + 1) : 10'd1;
+      else m.tag = m.tag + 1;
+      m.fresh = 0;
+      m.peer_valid = 0;
+      if (trace) $display("[%0d] model: %s enters INIT with tag %0d", t, names[s], m.tag);
+    end
+    if (m.state == LK_RETRAIN && !link && t - m.retrain_entry > m.timeout) begin
+      enter_failed(s, t);
+      cov.hit(CP_FAILED_TIMEOUT);
+    end
+    if (m.state != LK_ACTIVE) begin
+      // Deadlines restart when the link is back
+      foreach (m.replay_due[n]) m.replay_due[n] = t + REPLAY_BOUND;
+      return;
+    end
+    begin
+      longint gone[$];
+      foreach (m.replay_due[n]) begin
+        if (n < m.oldest_abs) gone.push_back(n);
+        else if (m.replay_due[n] < t) begin
+          fail(s, $sformatf(
+               "flit %0d, named by a selective NAK, not replayed in %0d cycles",
+               n % 1024,
+               REPLAY_BOUND
+               ));
+          gone.push_back(n);
+        end
+      end
+      foreach (gone[i]) m.replay_due.delete(gone[i]);
+    end
+    if (m.unacked() > 0) begin
+      m.rt_count++;
+      if (m.rt_count >= m.replay_timer) begin
+        m.cnt[PAL_FL_CNT_TIMER_REWIND]++;
+        m.expiry_cycle = t;
+        if (trace) $display("[%0d] model: %s replay timer expires", t, names[s]);
+        cov.hit(CP_TIMER_REWIND);
+        go_back(s, t, 1);
+      end
+    end else m.rt_count = 0;
+  endfunction
+
+  function void go_back(int s, longint t, bit counted);
+    fl_side m;
+    m = side[s];
+    cov.hit(CP_GOBACK);
+    m.last_goback = t;
+    m.rt_count = 0;
+    if (!counted || m.unacked() == 0) return;
+    if (m.rewinds < 255) m.rewinds++;
+    // The request itself is seen at the PHY; only the limit is decided here
+    if (m.rewinds > m.thresh) begin
+      m.rewinds = 0;
+      if (m.retrains + 1 > m.limit) begin
+        // The expiry is predicted within a few cycles, so the block may
+        // still send and take flits that long
+        enter_failed(s, t);
+        m.fail_grace = t + TIMER_SLACK;
+      end
+    end
+  endfunction
+
+  function void enter_failed(int s, longint t);
+    side[s].state = LK_FAILED;
+    side[s].irq_status[PAL_FL_IRQ_FAILED_BIT] = 1;
+    cov.hit(CP_FAILED);
+    if (trace) $display("[%0d] model: %s enters FAILED", t, names[s]);
+  endfunction
+
+  function void retrain_entry(int s, longint t);
+    fl_side m;
+    m = side[s];
+    if (m.unacked() > 0) begin
+      if (m.retrains + 1 > m.limit) begin
+        enter_failed(s, t);
+        return;
+      end
+      m.retrains++;
+    end else m.retrains = 0;
+    m.cnt[PAL_FL_CNT_RETRAIN]++;
+    m.state = LK_RETRAIN;
+    m.rewinds = 0;
+    m.retrain_entry = t;
+    if (trace) $display("[%0d] model: %s enters RETRAIN", t, names[s]);
+  endfunction
+
+  function void link_event(bit up, longint t);
+    link = up;
+    for (int s = 0; s < 2; s++) begin
+      fl_side m;
+      m = side[s];
+      if (m.in_reset) continue;
+      if (!up) begin
+        if (m.state == LK_ACTIVE) retrain_entry(s, t);
+        else if (m.state == LK_INIT) m.state = LK_DOWN;
+      end else if (m.state == LK_RETRAIN) begin
+        // Link-up: back to ACTIVE with an uncounted go-back
+        m.state = LK_ACTIVE;
+        go_back(s, t, 0);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flush
+  // ---------------------------------------------------------------------------
+
+  // A flush decided at edge t is counted in the next cycle, ahead of the
+  // other observations of that cycle
+  function void schedule_flush(int s, longint t, bit by_peer);
+    fl_event e;
+    e = new();
+    e.kind = EV_FLUSH;
+    e.side = s;
+    e.cycle = t + 1;
+    e.data = by_peer;
+    buckets[t+1].push_front(e);
+  endfunction
+
+  function void flush(int s, longint t, bit by_peer);
+    fl_side m;
+    longint lost_tx;
+    longint lost_rx;
+    m = side[s];
+    lost_tx = longint'(m.acc.size()) - m.oldest_abs;
+    if (trace)
+      $display(
+          "[%0d] model: %s flush: %0d accepted, oldest %0d, next %0d, frame open %b flushed %b",
+          t,
+          names[s],
+          m.acc.size(),
+          m.oldest_abs,
+          m.next_abs,
+          m.frame_open,
+          m.frame_flushed
+      );
+    m.acc_at_flush = m.acc.size() + ((m.frame_open && !m.frame_flushed) ? 1 : 0);
+    m.old_acc = m.acc;
+    m.old_next = m.next_abs;
+    m.pre_flush = m.ranges();
+    m.flushes++;
+    if (m.frame_open && !m.frame_flushed) begin
+      lost_tx++;
+      m.frame_flushed = 1;
+      cov.hit(CP_FRAME_FLUSHED);
+    end
+    lost_rx = 0;
+    foreach (m.store[k]) if (k >= m.d_abs) lost_rx++;
+    m.cnt[PAL_FL_CNT_TX_LOST] += lost_tx;
+    m.slack_hi[PAL_FL_CNT_TX_LOST] += m.lost_slack;
+    m.lost_slack = 0;
+    m.cnt[PAL_FL_CNT_RX_LOST] += lost_rx;
+    if (lost_tx > 0) cov.hit(CP_LOST_TX);
+    if (lost_rx > 0) cov.hit(CP_LOST_RX);
+    if (lost_tx + lost_rx > 0) m.irq_status[PAL_FL_IRQ_LOST_BIT] = 1;
+    cov.hit(by_peer ? CP_FLUSH_PEER_INIT : CP_FLUSH_REINIT);
+    if (trace)
+      $display(
+          "[%0d] model: %s flushes, %0d lost on transmit, %0d on receive",
+          t,
+          names[s],
+          lost_tx,
+          lost_rx
+      );
+    m.reset_seq();
+    m.flush_cycle = t;
+    m.retrains = 0;
+    m.need_init_ack = 1;
+    // A new peer session keeps the block ACTIVE with a renewed tag; a
+    // software re-init enters INIT, or DOWN with the link down or in the
+    // reset hold
+    if (by_peer) begin
+      m.tag = m.tag + 1;
+      m.repeat_until = t + REPEAT_WINDOW;
+    end else begin
+      if (link && t >= m.hold_end) begin
+        m.state = LK_INIT;
+        m.tag   = m.tag + 1;
+      end else m.state = LK_DOWN;
+      m.peer_valid = 0;
+      m.fresh = 0;
+    end
+  endfunction
+
+  // Receive side and delivery, in pal_fl_model_rx.svh
+  extern function bit reinit_pending(int s, longint t);
+  extern function bit uncertain(int s, longint last, longint pass);
+  extern function void rx_flit(int s, flit_t f, longint last, longint t);
+  extern function void use_ack(int s, bit [9:0] ack, longint t, bit unsure);
+  extern function void rx_data(int s, bit [9:0] seq, payload_t p, bit unsure);
+  extern function void step_e(int s);
+  extern function void init_rx(int s, hdr_t h, longint t);
+  extern function void deliver(int s, payload_t p, longint first, longint t);
+
+  // Transmit side and registers, in pal_fl_model_tx.svh
+  extern function void first_beat(int s, longint t);
+  extern function void whole_flit(int s, payload_t p, longint t);
+  extern function void bad_frame(int s, longint t);
+  extern function void tx_flit(int s, flit_t f, longint start, longint t);
+  extern function void reg_write(int s, bit [11:0] addr, bit [31:0] data, longint t);
+  extern function bit [31:0] reg_value(int s, bit [11:0] addr);
+endclass
