@@ -557,6 +557,11 @@ back starts on:
 * a selective NAK that finds the FIFO full;
 * link-up after a retrain.
 
+A go-back takes effect at the first boundary after the cycle in which it
+starts. The go-back at link-up starts in the first ACTIVE cycle, so a new
+flit that is ready at a boundary in that cycle leaves ahead of the
+replayed flits.
+
 A go-back with nothing unacked moves nothing. While a go-back runs, the
 replay pointer moves up to ``oldest`` whenever an ack passes it, and a
 selective NAK that arrives is queued and served after the go-back has
