@@ -124,22 +124,30 @@ model:
 # Formal proofs; an undecided or failed proof fails
 PROOFS := $(wildcard formal/*/*.sby)
 
+PROOF_RESULTS := $(foreach p,$(PROOFS),$(BUILD)/formal/$(basename $(notdir $(p))).result)
+
 formal:
 	@test -n "$(PROOFS)" || { echo "formal: no formal/*/*.sby found"; exit 1; }
 	@mkdir -p $(BUILD)/formal
-	@fail=0; \
-	for p in $(PROOFS); do \
-	  n=$$(basename $$p .sby); \
-	  echo "formal: $$p"; \
-	  if sby -f --prefix $(BUILD)/formal/$$n $$p > $(BUILD)/formal/$$n.log 2>&1 \
-	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$n.log \
-	     && ! grep -E -q 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $(BUILD)/formal/$$n.log; then \
-	    echo "PASS $$n"; \
-	  else \
-	    echo "FAIL $$n (see $(BUILD)/formal/$$n.log)"; fail=$$((fail+1)); \
-	  fi; \
-	done; \
+	@rm -f $(PROOF_RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(PROOF_RESULTS)
+	@pass=$$(cat $(PROOF_RESULTS) | grep -c '^PASS' || true); \
+	fail=$$(( $(words $(PROOF_RESULTS)) - pass )); \
+	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# One proof file, its tasks in parallel; only a plain pass of every task counts
+$(BUILD)/formal/%.result:
+	@p=$(filter %/$*.sby,$(PROOFS)); \
+	echo "formal: $$p"; \
+	if sby -f --prefix $(BUILD)/formal/$* $$p > $(BUILD)/formal/$*.log 2>&1 \
+	   && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log \
+	   && ! grep -E -q 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $(BUILD)/formal/$*.log; then \
+	  echo "PASS $*" > $@; \
+	else \
+	  echo "FAIL $* (see $(BUILD)/formal/$*.log)" > $@; \
+	fi; \
+	cat $@
 
 # One-line RTL faults from dv/mutants.tsv, each run on a copy of the tree
 mutants:
