@@ -51,6 +51,8 @@ module pal_fl_rx (
   localparam [SEQ_W-1:0] DUP_FROM = SEQS - DUP_SPAN;
   localparam [SEQ_W-1:0] NAK_LIMIT = NAK_MAX;
   localparam [HELD_W-1:0] HELD_ONE = 1;
+  localparam [SEQ_W-SPAN_W-1:0] WRAP_ZERO = 0;
+  localparam [SEQ_W-SPAN_W-1:0] WRAP_ONE = 1;
   localparam [1:0] SLOT_BUSY = {2{1'b1}};
 
   input wire clk;
@@ -108,6 +110,18 @@ module pal_fl_rx (
   reg [SEQ_W-1:0] stored_seq_s1;
   reg dup_q;
 
+  // Missing run of the flit classified last cycle
+  reg push_s1;
+  reg goback_s1;
+  reg [SEQ_W-1:0] push_first_s1;
+  reg [SEQ_W-1:0] push_end_s1;
+
+  // Hole run search of the cycle before, and whether it still holds
+  reg [SPAN_W-1:0] next_held_s1;
+  reg held_found_s1;
+  reg above_found_s1;
+  reg run_valid_s1;
+
   wire rx_data;
   wire rx_ctrl;
   wire [SEQ_W-1:0] seq_off;
@@ -139,8 +153,11 @@ module pal_fl_rx (
   wire held_found;
   wire [SPAN_W-1:0] held_index;
   wire [SPAN_W-1:0] next_held;
+  wire moved;
   wire [SPAN_W-1:0] hole_run;
+  wire [SEQ_W-SPAN_W-1:0] hole_wrap;
   wire [SEQ_W-1:0] hole_end;
+  wire hole_long;
 
   integer i;
 
@@ -180,6 +197,22 @@ module pal_fl_rx (
       && !(stored_s1 && (stored_seq_s1 == fetch_seq));
   assign store = fresh && !bypass;
 
+  // Register the missing run for the NAK queue. A run found in a link-up
+  // cycle is dropped, as the queue is emptied then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_s1       <= 1'b0;
+      goback_s1     <= 1'b0;
+      push_first_s1 <= {SEQ_W{1'b0}};
+      push_end_s1   <= {SEQ_W{1'b0}};
+    end else begin
+      push_s1       <= nak_push && !fk_linkup;
+      goback_s1     <= nak_goback && !fk_linkup;
+      push_first_s1 <= high;
+      push_end_s1   <= fd_rx_seq;
+    end
+  end
+
   // Hole below H, and its run to the first held flit, or to H when none is
   // held. The search takes the bits above E's bit first, then all bits for
   // the wrap.
@@ -210,8 +243,32 @@ module pal_fl_rx (
   );
 
   assign next_held = above_found ? above_index : held_index;
-  assign hole_run  = next_held - expected[SPAN_W-1:0];
-  assign hole_end  = held_found ? expected + {{(SEQ_W - SPAN_W) {1'b0}}, hole_run} : high;
+
+  // Register the search, and use it in the next cycle only if E, H and the
+  // bitmap have not changed meanwhile. This keeps the search off the NAK
+  // queue's push.
+  assign moved = advance || fresh || raise || fk_flush;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_held_s1   <= {SPAN_W{1'b0}};
+      held_found_s1  <= 1'b0;
+      above_found_s1 <= 1'b0;
+      run_valid_s1   <= 1'b0;
+    end else begin
+      next_held_s1   <= next_held;
+      held_found_s1  <= held_found;
+      above_found_s1 <= above_found;
+      run_valid_s1   <= !moved;
+    end
+  end
+
+  // Run end and length. A held flit found below E's bit lies past the wrap.
+  assign hole_run = next_held_s1 - expected[SPAN_W-1:0];
+  assign hole_wrap = expected[SEQ_W-1:SPAN_W] + (above_found_s1 ? WRAP_ZERO : WRAP_ONE);
+  assign hole_end = held_found_s1 ? {hole_wrap, next_held_s1} : high;
+  assign hole_long = held_found_s1 ? ({{(SEQ_W - SPAN_W) {1'b0}}, hole_run} > NAK_LIMIT)
+      : (high_off > NAK_LIMIT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,8 +327,7 @@ module pal_fl_rx (
       .SEQ_W  (SEQ_W),
       .CNT_W  (CNT_W),
       .QUEUE_W(QUEUE_W),
-      .TIMER_W(TIMER_W),
-      .NAK_MAX(NAK_MAX)
+      .TIMER_W(TIMER_W)
   ) u_nakq (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -283,11 +339,13 @@ module pal_fl_rx (
       .high        (high),
       .advance     (advance),
       .hole        (hole),
-      .hole_end    (hole_end),
-      .push        (nak_push),
-      .push_first  (high),
-      .push_end    (fd_rx_seq),
-      .goback      (nak_goback),
+      .run_end     (hole_end),
+      .run_long    (hole_long),
+      .run_valid   (run_valid_s1),
+      .push        (push_s1),
+      .push_first  (push_first_s1),
+      .push_end    (push_end_s1),
+      .goback      (goback_s1),
       .fq_ack      (fq_ack),
       .fq_nak_valid(fq_nak_valid),
       .fq_nak_kind (fq_nak_kind),

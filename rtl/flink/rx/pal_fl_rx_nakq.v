@@ -11,7 +11,9 @@ module pal_fl_rx_nakq (
     high,
     advance,
     hole,
-    hole_end,
+    run_end,
+    run_long,
+    run_valid,
     push,
     push_first,
     push_end,
@@ -27,15 +29,15 @@ module pal_fl_rx_nakq (
   parameter CNT_W = 4;
   parameter QUEUE_W = 3;
   parameter TIMER_W = 16;
-  parameter NAK_MAX = 15;
 
   `include "pal_fl_flit.vh"
 
   localparam DEPTH = 1 << QUEUE_W;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
-  localparam [SEQ_W-1:0] NAK_LIMIT = NAK_MAX;
+  localparam [QUEUE_W:0] COUNT_ZERO = 0;
   localparam [QUEUE_W:0] COUNT_FULL = DEPTH;
   localparam [QUEUE_W:0] COUNT_ONE = 1;
+  localparam [QUEUE_W:0] COUNT_TWO = 2;
   localparam [QUEUE_W-1:0] PTR_ONE = 1;
 
   input wire clk;
@@ -54,7 +56,9 @@ module pal_fl_rx_nakq (
   input wire [SEQ_W-1:0] high;
   input wire advance;
   input wire hole;
-  input wire [SEQ_W-1:0] hole_end;
+  input wire [SEQ_W-1:0] run_end;
+  input wire run_long;
+  input wire run_valid;
   input wire push;
   input wire [SEQ_W-1:0] push_first;
   input wire [SEQ_W-1:0] push_end;
@@ -67,7 +71,8 @@ module pal_fl_rx_nakq (
   output wire [SEQ_W-1:0] fq_nak_first;
   output wire [CNT_W-1:0] fq_nak_cnt;
 
-  // Ranges as first and end
+  // Ranges as first and end, kept trimmed against E, and marked dead once E
+  // has reached the end
   reg [DEPTH*SEQ_W-1:0] q_first;
   reg [DEPTH*SEQ_W-1:0] q_end;
   reg [DEPTH-1:0] q_live;
@@ -86,22 +91,22 @@ module pal_fl_rx_nakq (
   reg [CNT_W-1:0] nak_cnt_q;
   reg [SEQ_W-1:0] ack_q;
 
+  wire [SEQ_W-1:0] expected_next;
+  wire [DEPTH*CNT_W-1:0] q_span;
+  wire [QUEUE_W-1:0] rd_next;
   wire take_entry;
   wire take_goback;
   wire [QUEUE_W:0] left;
   wire [QUEUE_W-1:0] cand_idx;
-  reg [SEQ_W-1:0] cand_first;
-  reg [SEQ_W-1:0] cand_end;
-  reg cand_live;
-  wire cand_dead;
-  wire [SEQ_W-1:0] cand_behind;
-  wire [SEQ_W-1:0] cand_span;
-  wire cand_trim;
   wire [SEQ_W-1:0] trim_first;
   wire [CNT_W-1:0] trim_span;
   wire drop;
   wire [QUEUE_W:0] pops;
   wire [QUEUE_W:0] kept;
+  wire empty_stay;
+  wire empty_take;
+  wire kept_empty;
+  wire kept_full;
   wire retry_push;
   wire retry_long;
   wire any_push;
@@ -111,6 +116,8 @@ module pal_fl_rx_nakq (
   wire enqueue;
   wire [SEQ_W-1:0] enq_first;
   wire [SEQ_W-1:0] enq_end;
+  wire [SEQ_W-1:0] enq_first_trim;
+  wire enq_live;
   wire clear;
   wire timer_run;
   wire [TIMER_W:0] timer_inc;
@@ -118,53 +125,60 @@ module pal_fl_rx_nakq (
 
   integer k;
 
+  // Count of each range
+  assign expected_next = expected + SEQ_ONE;
+
+  genvar e;
+  generate
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_span
+      assign q_span[e*CNT_W+:CNT_W] = q_end[e*SEQ_W+:CNT_W] - q_first[e*SEQ_W+:CNT_W];
+    end
+  endgenerate
+
   // Encoder takes
   assign take_entry = fe_nak_take && nak_valid_q && nak_queued_q;
   assign take_goback = fe_nak_take && nak_valid_q && !nak_queued_q;
 
-  // Head after the take
+  // Head after the take. The ranges are stored trimmed and their dead marks
+  // registered, so the take, which comes late from the encoder's boundary
+  // logic, only picks an entry.
+  assign rd_next = q_rd + PTR_ONE;
   assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
-  assign cand_idx = q_rd + {{(QUEUE_W - 1) {1'b0}}, take_entry};
-
-  always @(*) begin
-    cand_first = {SEQ_W{1'b0}};
-    cand_end   = {SEQ_W{1'b0}};
-    cand_live  = 1'b0;
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      if (cand_idx == k[QUEUE_W-1:0]) begin
-        cand_first = q_first[k*SEQ_W+:SEQ_W];
-        cand_end   = q_end[k*SEQ_W+:SEQ_W];
-        cand_live  = q_live[k];
-      end
-    end
-  end
-
-  // Trim against E or drop
-  assign cand_dead = !cand_live || (expected == cand_end);
-  assign cand_behind = expected - cand_first;
-  assign cand_span = cand_end - cand_first;
-  assign cand_trim = cand_behind < cand_span;
-  assign trim_first = cand_trim ? expected : cand_first;
-  assign trim_span = cand_end[CNT_W-1:0] - trim_first[CNT_W-1:0];
-  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && cand_dead;
+  assign cand_idx = take_entry ? rd_next : q_rd;
+  assign trim_first = q_first[cand_idx*SEQ_W+:SEQ_W];
+  assign trim_span = q_span[cand_idx*CNT_W+:CNT_W];
+  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && !q_live[cand_idx];
   assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
   assign kept = q_count - pops;
 
+  // Whether the queue is empty after this cycle's pops, and whether it is
+  // still full, for each outcome of the take
+  assign empty_stay = (q_count == COUNT_ZERO) || ((q_count == COUNT_ONE) && !q_live[q_rd]);
+  assign empty_take = (q_count == COUNT_ONE) || ((q_count == COUNT_TWO) && !q_live[rd_next]);
+  assign kept_empty = take_entry ? empty_take : empty_stay;
+  assign kept_full = (q_count == COUNT_FULL) && q_live[q_rd] && !take_entry;
+
   // Queue a new range, or the hole timer's range in a cycle without one. The
   // timer's range goes only into an empty queue, and it is given up if its
-  // hole has closed meanwhile.
-  assign retry_push = retry_due && hole && !push && !goback_due && (kept == {(QUEUE_W + 1) {1'b0}});
-  assign retry_long = retry_push && ((hole_end - expected) > NAK_LIMIT);
+  // hole has closed meanwhile. Its run was found in the cycle before, and it
+  // waits a cycle when that run no longer holds.
+  assign retry_push = retry_due && run_valid && hole && !push && !goback_due && kept_empty;
+  assign retry_long = retry_push && run_long;
   assign any_push = push || (retry_push && !retry_long);
   assign enq_first = push ? push_first : expected;
-  assign enq_end = push ? push_end : hole_end;
-  assign overflow = any_push && (kept == COUNT_FULL);
+  assign enq_end = push ? push_end : run_end;
+  assign overflow = any_push && kept_full;
 
   // Go-back fallback. An armed go-back is dropped unsent once E reaches H.
   assign clear = fk_flush || fk_linkup;
   assign goback_set = goback || retry_long || overflow;
   assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
   assign enqueue = any_push && !goback_due && !goback_set && !clear;
+
+  // Trim against the next E. A range whose first number E leaves moves up
+  // with it, and a range whose end E reaches is dead.
+  assign enq_first_trim = (advance && (enq_first == expected)) ? expected_next : enq_first;
+  assign enq_live = !(advance && (enq_end == expected_next));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,11 +198,11 @@ module pal_fl_rx_nakq (
       q_rd <= q_rd + pops[QUEUE_W-1:0];
       q_count <= kept + {{QUEUE_W{1'b0}}, enqueue};
       for (k = 0; k < DEPTH; k = k + 1) begin
-        if (expected == q_end[k*SEQ_W+:SEQ_W]) q_live[k] <= 1'b0;
+        if (advance && (expected_next == q_end[k*SEQ_W+:SEQ_W])) q_live[k] <= 1'b0;
       end
       if (enqueue) begin
         q_wr <= q_wr + PTR_ONE;
-        q_live[q_wr] <= 1'b1;
+        q_live[q_wr] <= enq_live;
       end
     end
   end
@@ -197,9 +211,15 @@ module pal_fl_rx_nakq (
     if (!rst_n) begin
       q_first <= {(DEPTH * SEQ_W) {1'b0}};
       q_end   <= {(DEPTH * SEQ_W) {1'b0}};
-    end else if (enqueue) begin
-      q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first;
-      q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
+    end else begin
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        if (advance && (expected == q_first[k*SEQ_W+:SEQ_W]))
+          q_first[k*SEQ_W+:SEQ_W] <= expected_next;
+      end
+      if (enqueue) begin
+        q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first_trim;
+        q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
+      end
     end
   end
 
@@ -214,7 +234,7 @@ module pal_fl_rx_nakq (
       retry_due  <= 1'b0;
     end else begin
       hole_timer <= (timer_run && !timer_hit) ? timer_inc[TIMER_W-1:0] : {TIMER_W{1'b0}};
-      retry_due  <= !clear && (timer_hit || (retry_due && hole && !advance && push));
+      retry_due <= !clear && (timer_hit || (retry_due && hole && !advance && (push || !run_valid)));
     end
   end
 
