@@ -127,6 +127,7 @@ module pal_fl_rpl (
   reg hd_valid_q;
   reg [SEQ_W-1:0] hd_first_q;
   reg [PAL_FL_NAK_CNT_W-1:0] hd_cnt_q;
+  reg [SEQ_W-1:0] hd_end_q;
   reg [RANGE_W-1:0] rest_q[0:REST-1];
   reg [QADDR_W-1:0] rest_rd_q;
   reg [QADDR_W-1:0] rest_wr_q;
@@ -192,14 +193,22 @@ module pal_fl_rpl (
   wire take_gb;
   wire take_q;
 
-  // Next go-back sweep
-  wire [SEQ_W-1:0] gb_step;
-  reg [SEQ_W-1:0] gb_ptr_nxt;
+  // Next go-back sweep, without a take and with one
+  wire [SEQ_W-1:0] gb_inc;
+  wire [SEQ_W-1:0] gb_off;
+  wire [SEQ_W-1:0] gb_off_inc;
+  reg [SEQ_W-1:0] gb_ptr_stay;
+  reg [SEQ_W-1:0] gb_ptr_step;
+  wire [SEQ_W-1:0] gb_ptr_nxt;
   reg [SEQ_W-1:0] gb_end_nxt;
 
-  // Flit presented in the next cycle
-  reg show_nxt;
-  reg [SEQ_W-1:0] show_seq;
+  // Flit presented in the next cycle, without a take and with one
+  reg show_stay;
+  reg [SEQ_W-1:0] show_stay_seq;
+  reg show_take;
+  reg [SEQ_W-1:0] show_take_seq;
+  wire show_nxt;
+  wire [SEQ_W-1:0] show_seq;
   wire share_ren;
 
   // Take the ack and NAK of data and control flits, and only in ACTIVE.
@@ -278,7 +287,9 @@ module pal_fl_rpl (
   assign tr_first = hd_live ? hd_first_q : oldest_q;
   assign tr_cnt = hd_live ? hd_cnt_q : hd_cnt_q - hd_behind[PAL_FL_NAK_CNT_W-1:0];
   assign tr_off = hd_live ? hd_ahead : {SEQ_W{1'b0}};
-  assign tr_end_off = tr_off + {{(SEQ_W - PAL_FL_NAK_CNT_W) {1'b0}}, tr_cnt};
+
+  // A trim never moves the end, which is kept in a register for timing
+  assign tr_end_off = hd_end_q - oldest_q;
 
   // The go-back sweep comes before the selective queue
   assign gb_act = gb_ptr_q != gb_end_q;
@@ -288,51 +299,34 @@ module pal_fl_rpl (
   assign take_q = take_rpl && !cand_gb;
 
   // Step the sweep, pull it up to an ack that passes it, end it when the
-  // ack passes its end, and restart it on a go-back
-  assign gb_step = gb_ptr_q + {{(SEQ_W - 1) {1'b0}}, take_gb};
+  // ack passes its end, and restart it on a go-back. The take comes late
+  // from the encoder's boundary logic, so the next sweep is formed for both
+  // outcomes of the take and the take only selects.
+  assign gb_inc = gb_ptr_q + SEQ_ONE;
+  assign gb_off = gb_ptr_q - oldest_q;
+  assign gb_off_inc = gb_off + SEQ_ONE;
 
   always @(*) begin
-    gb_ptr_nxt = gb_step;
-    gb_end_nxt = gb_end_q;
+    gb_ptr_stay = gb_ptr_q;
+    gb_ptr_step = gb_inc;
+    gb_end_nxt  = gb_end_q;
     if (gb_act && ack_ok) begin
-      if ((gb_end_q - oldest_q) <= ack_off) gb_ptr_nxt = gb_end_q;
-      else if ((gb_step - oldest_q) < ack_off) gb_ptr_nxt = oldest_nxt;
-    end
-    if (rewind) begin
-      gb_ptr_nxt = oldest_nxt;
-      gb_end_nxt = next_q;
-    end
-  end
-
-  // Present in the next cycle the flit that will then be the candidate,
-  // wherever that follows from this cycle's events, and read its share now.
-  // Otherwise the candidate shows one cycle after it settles.
-  always @(*) begin
-    show_nxt = 1'b0;
-    show_seq = cand_seq;
-    if (fk_retrain_start || (retrain_q && !fk_linkup)) begin
-      show_seq = oldest_nxt;
-    end else if (rewind) begin
-      show_nxt = gb_live;
-      show_seq = oldest_nxt;
-    end else if (gb_act) begin
-      show_nxt = gb_ptr_nxt != gb_end_nxt;
-      show_seq = gb_ptr_nxt;
-    end else if (tr_valid) begin
-      if (take_q) begin
-        show_nxt = !ack_ok && (tr_cnt != CNT_ONE);
-        show_seq = tr_first + SEQ_ONE;
-      end else if (ack_ok) begin
-        show_nxt = tr_end_off > ack_off;
-        show_seq = (tr_off < ack_off) ? oldest_nxt : tr_first;
+      if ((gb_end_q - oldest_q) <= ack_off) begin
+        gb_ptr_stay = gb_end_q;
+        gb_ptr_step = gb_end_q;
       end else begin
-        show_nxt = 1'b1;
+        if (gb_off < ack_off) gb_ptr_stay = oldest_nxt;
+        if (gb_off_inc < ack_off) gb_ptr_step = oldest_nxt;
       end
     end
-    if (fk_flush) show_nxt = 1'b0;
+    if (rewind) begin
+      gb_ptr_stay = oldest_nxt;
+      gb_ptr_step = oldest_nxt;
+      gb_end_nxt  = next_q;
+    end
   end
 
-  assign share_ren = show_nxt || retrain_q || fk_retrain_start;
+  assign gb_ptr_nxt = take_gb ? gb_ptr_step : gb_ptr_stay;
 
   // Sequence state
   always @(posedge clk or negedge rst_n) begin
@@ -368,10 +362,17 @@ module pal_fl_rpl (
   wire push_head;
   wire push_rest;
   wire [RANGE_W-1:0] push_data;
+  wire [RANGE_W-1:0] rest_head;
+  wire [SEQ_W-1:0] push_end;
+  wire [SEQ_W-1:0] rest_end;
   wire [QADDR_W-1:0] rest_rd_inc;
   wire [QADDR_W-1:0] rest_wr_inc;
 
   assign push_data = {rx_first_s1, rx_cnt_s1};
+  assign rest_head = rest_q[rest_rd_q];
+  assign push_end = rx_first_s1 + {{(SEQ_W - PAL_FL_NAK_CNT_W) {1'b0}}, rx_cnt_s1};
+  assign rest_end = rest_head[RANGE_W-1:PAL_FL_NAK_CNT_W]
+      + {{(SEQ_W - PAL_FL_NAK_CNT_W) {1'b0}}, rest_head[PAL_FL_NAK_CNT_W-1:0]};
   assign hd_done = hd_valid_q && (!tr_valid || (take_q && (tr_cnt == CNT_ONE)));
   assign hd_keep = hd_valid_q && !hd_done;
   assign rest_pop = !hd_keep && (rest_cnt_q != {(QADDR_W + 1) {1'b0}});
@@ -385,6 +386,7 @@ module pal_fl_rpl (
       hd_valid_q <= 1'b0;
       hd_first_q <= {SEQ_W{1'b0}};
       hd_cnt_q   <= {PAL_FL_NAK_CNT_W{1'b0}};
+      hd_end_q   <= {SEQ_W{1'b0}};
       rest_rd_q  <= {QADDR_W{1'b0}};
       rest_wr_q  <= {QADDR_W{1'b0}};
       rest_cnt_q <= {(QADDR_W + 1) {1'b0}};
@@ -400,9 +402,11 @@ module pal_fl_rpl (
       end else if (rest_pop) begin
         hd_valid_q <= 1'b1;
         {hd_first_q, hd_cnt_q} <= rest_q[rest_rd_q];
+        hd_end_q <= rest_end;
       end else if (push_head) begin
         hd_valid_q <= 1'b1;
         {hd_first_q, hd_cnt_q} <= push_data;
+        hd_end_q <= push_end;
       end else begin
         hd_valid_q <= 1'b0;
       end
@@ -453,6 +457,49 @@ module pal_fl_rpl (
       fr_ev_timer_rewind <= timer_hit;
     end
   end
+
+  // Present in the next cycle the flit that will then be the candidate,
+  // wherever that follows from this cycle's events, and read its share now.
+  // Otherwise the candidate shows one cycle after it settles. As for the
+  // sweep, both outcomes of the take are formed and the take selects.
+  always @(*) begin
+    show_stay = 1'b0;
+    show_stay_seq = cand_seq;
+    show_take = 1'b0;
+    show_take_seq = cand_seq;
+    if (fk_retrain_start || (retrain_q && !fk_linkup)) begin
+      show_stay_seq = oldest_nxt;
+      show_take_seq = oldest_nxt;
+    end else if (rewind) begin
+      show_stay = gb_live;
+      show_stay_seq = oldest_nxt;
+      show_take = gb_live;
+      show_take_seq = oldest_nxt;
+    end else if (gb_act) begin
+      show_stay = gb_ptr_stay != gb_end_nxt;
+      show_stay_seq = gb_ptr_stay;
+      show_take = gb_ptr_step != gb_end_nxt;
+      show_take_seq = gb_ptr_step;
+    end else if (tr_valid) begin
+      show_take = !ack_ok && (tr_cnt != CNT_ONE);
+      show_take_seq = tr_first + SEQ_ONE;
+      if (ack_ok) begin
+        show_stay = tr_end_off > ack_off;
+        show_stay_seq = (tr_off < ack_off) ? oldest_nxt : tr_first;
+      end else begin
+        show_stay = 1'b1;
+      end
+    end
+    if (fk_flush) begin
+      show_stay = 1'b0;
+      show_take = 1'b0;
+    end
+  end
+
+  assign show_nxt  = take_rpl ? show_take : show_stay;
+  assign show_seq  = take_rpl ? show_take_seq : show_stay_seq;
+
+  assign share_ren = show_nxt || retrain_q || fk_retrain_start;
 
   // Presented flit
   always @(posedge clk or negedge rst_n) begin
