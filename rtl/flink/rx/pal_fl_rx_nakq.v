@@ -100,8 +100,12 @@ module pal_fl_rx_nakq (
   wire [QUEUE_W-1:0] cand_idx;
   wire [SEQ_W-1:0] trim_first;
   wire [CNT_W-1:0] trim_span;
+  wire drop_stay;
+  wire drop_take;
   wire drop;
-  wire [QUEUE_W:0] pops;
+  wire [QUEUE_W-1:0] pops;
+  wire [QUEUE_W:0] kept_stay;
+  wire [QUEUE_W:0] kept_take;
   wire [QUEUE_W:0] kept;
   wire empty_stay;
   wire empty_take;
@@ -114,6 +118,9 @@ module pal_fl_rx_nakq (
   wire goback_set;
   wire goback_next;
   wire enqueue;
+  wire may_push;
+  wire tail_free;
+  wire tail_write;
   wire [SEQ_W-1:0] enq_first;
   wire [SEQ_W-1:0] enq_end;
   wire [SEQ_W-1:0] enq_first_trim;
@@ -125,7 +132,7 @@ module pal_fl_rx_nakq (
 
   integer k;
 
-  // Count of each range
+  // E plus one, and the count of each range
   assign expected_next = expected + SEQ_ONE;
 
   genvar e;
@@ -147,9 +154,13 @@ module pal_fl_rx_nakq (
   assign cand_idx = take_entry ? rd_next : q_rd;
   assign trim_first = q_first[cand_idx*SEQ_W+:SEQ_W];
   assign trim_span = q_span[cand_idx*CNT_W+:CNT_W];
-  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && !q_live[cand_idx];
-  assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
-  assign kept = q_count - pops;
+  assign drop_stay = (q_count != COUNT_ZERO) && !q_live[q_rd];
+  assign drop_take = (q_count != COUNT_ONE) && !q_live[rd_next];
+  assign drop = take_entry ? drop_take : drop_stay;
+  assign pops = {{(QUEUE_W - 1) {1'b0}}, take_entry} + {{(QUEUE_W - 1) {1'b0}}, drop};
+  assign kept_stay = q_count - {{QUEUE_W{1'b0}}, drop_stay};
+  assign kept_take = q_count - COUNT_ONE - {{QUEUE_W{1'b0}}, drop_take};
+  assign kept = take_entry ? kept_take : kept_stay;
 
   // Whether the queue is empty after this cycle's pops, and whether it is
   // still full, for each outcome of the take
@@ -174,6 +185,13 @@ module pal_fl_rx_nakq (
   assign goback_set = goback || retry_long || overflow;
   assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
   assign enqueue = any_push && !goback_due && !goback_set && !clear;
+
+  // Write the tail entry whenever a range may be queued into it, and let
+  // the pointer and the live mark commit it. The take then reaches only the
+  // free test of a full queue, not the enables of every entry.
+  assign may_push = push || (retry_due && run_valid && hole && !goback_due);
+  assign tail_free = (q_count != COUNT_FULL) || !q_live[q_rd] || take_entry;
+  assign tail_write = may_push && tail_free;
 
   // Trim against the next E. A range whose first number E leaves moves up
   // with it, and a range whose end E reaches is dead.
@@ -216,7 +234,7 @@ module pal_fl_rx_nakq (
         if (advance && (expected == q_first[k*SEQ_W+:SEQ_W]))
           q_first[k*SEQ_W+:SEQ_W] <= expected_next;
       end
-      if (enqueue) begin
+      if (tail_write) begin
         q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first_trim;
         q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
       end
