@@ -86,6 +86,12 @@ flink-elab:
 	done
 	@echo "flink-elab: passed"
 
+# Expected macros of a unit synthesized alone: the receive buffer's four
+# banks of two RAMs, and the replay buffer's four RAMs and the two register
+# files that hold its shares
+FL_SYN_MACROS_rx := fakeram7_256x256:8
+FL_SYN_MACROS_rpl := fakeram7_256x256:4 fakeregfile_128x64:2
+
 # Synthesize one unit alone with the bridge's constraints
 flsynth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -95,7 +101,7 @@ flsynth-%:
 	  > $(SYN_DIR)/pal_fl_$*/files.f
 	@echo "synth: pal_fl_$* alone"
 	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
-	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
+	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,$(FL_SYN_MACROS_$*))
 
 # One-line RTL faults from dv/flink/mutants.tsv, each run on a copy of the tree
 .PHONY: flink-mutants
