@@ -650,7 +650,7 @@ fires, and on entry to ACTIVE. When it has run NAK_RETRY cycles while the
 NAK queue is empty and no go-back NAK is armed, it fires and queues the
 run from E up to the first held flit, or up to H when none is held, as a
 missing run under the rules above (a selective NAK of up to 15 numbers, or
-else a go-back). In a cycle in which a flit is classified it waits one
+else a go-back). In the cycle after a flit is classified it waits one
 cycle, so the queue takes one push a cycle. This recovers a lost NAK or a
 lost replay without a go-back, also when the last flits of a burst and the
 flit carrying their NAK were lost. NAK_RETRY should be above the NAK round
