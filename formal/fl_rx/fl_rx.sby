@@ -2,8 +2,8 @@
 #
 # control: E never passes a missing number, E-D stays within the window and
 # every presented NAK lies above the ack it travels with. Window of 4, NAK
-# queue of 2, ranges of up to 2. Unbounded, closed by PDR in about seven
-# minutes on the shared machine.
+# queue of 2, ranges of up to 2. Unbounded, closed by PDR in about a
+# minute and a half on the shared machine.
 #
 # order: delivered flits come in order, each once, with the beats they
 # arrived with. ownership: no write lands on a live buffer entry. Both are

@@ -175,10 +175,12 @@ module pal_fl_rx (
 
   // Move E over an in-order flit at once, or over a set bit, while E-D is
   // below the window. The two never meet, since a set bit at E makes a flit
-  // numbered E a duplicate.
+  // numbered E a duplicate. A flit numbered E is fresh exactly when E's bit
+  // is clear, and that is read from the registers, to keep the bitmap read
+  // at S and the offset off the bypass.
   assign span_used = expected - deliver;
   assign span_full = span_used == SEQ_SPAN;
-  assign front = fresh && (seq_off == {SEQ_W{1'b0}}) && !span_full;
+  assign front = rx_data && (fd_rx_seq == expected) && !held[expected[SPAN_W-1:0]] && !span_full;
   assign step = held[expected[SPAN_W-1:0]] && !span_full && !fk_flush;
   assign advance = front || step;
 

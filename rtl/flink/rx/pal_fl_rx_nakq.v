@@ -34,10 +34,8 @@ module pal_fl_rx_nakq (
 
   localparam DEPTH = 1 << QUEUE_W;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
-  localparam [QUEUE_W:0] COUNT_ZERO = 0;
   localparam [QUEUE_W:0] COUNT_FULL = DEPTH;
   localparam [QUEUE_W:0] COUNT_ONE = 1;
-  localparam [QUEUE_W:0] COUNT_TWO = 2;
   localparam [QUEUE_W-1:0] PTR_ONE = 1;
 
   input wire clk;
@@ -71,8 +69,7 @@ module pal_fl_rx_nakq (
   output wire [SEQ_W-1:0] fq_nak_first;
   output wire [CNT_W-1:0] fq_nak_cnt;
 
-  // Ranges as first and end, kept trimmed against E, and marked dead once E
-  // has reached the end
+  // Ranges as first and end
   reg [DEPTH*SEQ_W-1:0] q_first;
   reg [DEPTH*SEQ_W-1:0] q_end;
   reg [DEPTH-1:0] q_live;
@@ -91,26 +88,27 @@ module pal_fl_rx_nakq (
   reg [CNT_W-1:0] nak_cnt_q;
   reg [SEQ_W-1:0] ack_q;
 
-  wire [SEQ_W-1:0] expected_next;
-  wire [DEPTH*CNT_W-1:0] q_span;
-  wire [QUEUE_W-1:0] rd_next;
   wire take_entry;
   wire take_goback;
   wire [QUEUE_W:0] left;
-  wire [QUEUE_W-1:0] cand_idx;
+  wire [QUEUE_W-1:0] next_idx;
+  wire [SEQ_W-1:0] head_first;
+  wire [SEQ_W-1:0] head_end;
+  wire head_dead;
+  wire [SEQ_W-1:0] head_behind;
+  wire [SEQ_W-1:0] head_span;
+  wire head_trim;
+  wire [SEQ_W-1:0] head_trim_first;
+  wire [CNT_W-1:0] head_trim_span;
+  wire [SEQ_W-1:0] next_first;
+  wire [SEQ_W-1:0] next_end;
+  wire next_above;
+  wire shown;
   wire [SEQ_W-1:0] trim_first;
   wire [CNT_W-1:0] trim_span;
-  wire drop_stay;
-  wire drop_take;
   wire drop;
-  wire [QUEUE_W-1:0] pops;
-  wire [QUEUE_W:0] kept_stay;
-  wire [QUEUE_W:0] kept_take;
+  wire [QUEUE_W:0] pops;
   wire [QUEUE_W:0] kept;
-  wire empty_stay;
-  wire empty_take;
-  wire kept_empty;
-  wire kept_full;
   wire retry_push;
   wire retry_long;
   wire any_push;
@@ -118,13 +116,8 @@ module pal_fl_rx_nakq (
   wire goback_set;
   wire goback_next;
   wire enqueue;
-  wire may_push;
-  wire tail_free;
-  wire tail_write;
   wire [SEQ_W-1:0] enq_first;
   wire [SEQ_W-1:0] enq_end;
-  wire [SEQ_W-1:0] enq_first_trim;
-  wire enq_live;
   wire clear;
   wire timer_run;
   wire [TIMER_W:0] timer_inc;
@@ -132,71 +125,57 @@ module pal_fl_rx_nakq (
 
   integer k;
 
-  // E plus one, and the count of each range
-  assign expected_next = expected + SEQ_ONE;
-
-  genvar e;
-  generate
-    for (e = 0; e < DEPTH; e = e + 1) begin : g_span
-      assign q_span[e*CNT_W+:CNT_W] = q_end[e*SEQ_W+:CNT_W] - q_first[e*SEQ_W+:CNT_W];
-    end
-  endgenerate
-
   // Encoder takes
   assign take_entry = fe_nak_take && nak_valid_q && nak_queued_q;
   assign take_goback = fe_nak_take && nak_valid_q && !nak_queued_q;
 
-  // Head after the take. The ranges are stored trimmed and their dead marks
-  // registered, so the take, which comes late from the encoder's boundary
-  // logic, only picks an entry.
-  assign rd_next = q_rd + PTR_ONE;
-  assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
-  assign cand_idx = take_entry ? rd_next : q_rd;
-  assign trim_first = q_first[cand_idx*SEQ_W+:SEQ_W];
-  assign trim_span = q_span[cand_idx*CNT_W+:CNT_W];
-  assign drop_stay = (q_count != COUNT_ZERO) && !q_live[q_rd];
-  assign drop_take = (q_count != COUNT_ONE) && !q_live[rd_next];
-  assign drop = take_entry ? drop_take : drop_stay;
-  assign pops = {{(QUEUE_W - 1) {1'b0}}, take_entry} + {{(QUEUE_W - 1) {1'b0}}, drop};
-  assign kept_stay = q_count - {{QUEUE_W{1'b0}}, drop_stay};
-  assign kept_take = q_count - COUNT_ONE - {{QUEUE_W{1'b0}}, drop_take};
-  assign kept = take_entry ? kept_take : kept_stay;
+  // Head trimmed against E, or dropped when dead
+  assign head_first = q_first[q_rd*SEQ_W+:SEQ_W];
+  assign head_end = q_end[q_rd*SEQ_W+:SEQ_W];
+  assign head_dead = !q_live[q_rd] || (expected == head_end);
+  assign head_behind = expected - head_first;
+  assign head_span = head_end - head_first;
+  assign head_trim = head_behind < head_span;
+  assign head_trim_first = head_trim ? expected : head_first;
+  assign head_trim_span = head_end[CNT_W-1:0] - head_trim_first[CNT_W-1:0];
 
-  // Whether the queue is empty after this cycle's pops, and whether it is
-  // still full, for each outcome of the take
-  assign empty_stay = (q_count == COUNT_ZERO) || ((q_count == COUNT_ONE) && !q_live[q_rd]);
-  assign empty_take = (q_count == COUNT_ONE) || ((q_count == COUNT_TWO) && !q_live[rd_next]);
-  assign kept_empty = take_entry ? empty_take : empty_stay;
-  assign kept_full = (q_count == COUNT_FULL) && q_live[q_rd] && !take_entry;
+  // Range behind the head. It starts at or above the end of the head, which
+  // E had not reached in the cycle the head was presented, so it needs no
+  // trim when a take makes it the head. One that would is not presented in
+  // that cycle, and it is trimmed as the head in the next, which keeps the
+  // trim's arithmetic off the take.
+  assign next_idx = q_rd + PTR_ONE;
+  assign next_first = q_first[next_idx*SEQ_W+:SEQ_W];
+  assign next_end = q_end[next_idx*SEQ_W+:SEQ_W];
+  assign next_above = (next_first - expected) < (next_end - expected);
+
+  // Head after the take. The take comes late from the encoder's boundary
+  // logic, so it only picks one of the two.
+  assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
+  assign trim_first = take_entry ? next_first : head_trim_first;
+  assign trim_span = take_entry ? next_end[CNT_W-1:0] - next_first[CNT_W-1:0] : head_trim_span;
+  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && (take_entry ? !q_live[next_idx] : head_dead);
+  assign shown = take_entry ? next_above : 1'b1;
+  assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
+  assign kept = q_count - pops;
 
   // Queue a new range, or the hole timer's range in a cycle without one. The
   // timer's range goes only into an empty queue, and it is given up if its
   // hole has closed meanwhile. Its run was found in the cycle before, and it
   // waits a cycle when that run no longer holds.
-  assign retry_push = retry_due && run_valid && hole && !push && !goback_due && kept_empty;
+  assign retry_push = retry_due && run_valid && hole && !push && !goback_due
+      && (kept == {(QUEUE_W + 1) {1'b0}});
   assign retry_long = retry_push && run_long;
   assign any_push = push || (retry_push && !retry_long);
   assign enq_first = push ? push_first : expected;
   assign enq_end = push ? push_end : run_end;
-  assign overflow = any_push && kept_full;
+  assign overflow = any_push && (kept == COUNT_FULL);
 
   // Go-back fallback. An armed go-back is dropped unsent once E reaches H.
   assign clear = fk_flush || fk_linkup;
   assign goback_set = goback || retry_long || overflow;
   assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
   assign enqueue = any_push && !goback_due && !goback_set && !clear;
-
-  // Write the tail entry whenever a range may be queued into it, and let
-  // the pointer and the live mark commit it. The take then reaches only the
-  // free test of a full queue, not the enables of every entry.
-  assign may_push = push || (retry_due && run_valid && hole && !goback_due);
-  assign tail_free = (q_count != COUNT_FULL) || !q_live[q_rd] || take_entry;
-  assign tail_write = may_push && tail_free;
-
-  // Trim against the next E. A range whose first number E leaves moves up
-  // with it, and a range whose end E reaches is dead.
-  assign enq_first_trim = (advance && (enq_first == expected)) ? expected_next : enq_first;
-  assign enq_live = !(advance && (enq_end == expected_next));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,11 +195,11 @@ module pal_fl_rx_nakq (
       q_rd <= q_rd + pops[QUEUE_W-1:0];
       q_count <= kept + {{QUEUE_W{1'b0}}, enqueue};
       for (k = 0; k < DEPTH; k = k + 1) begin
-        if (advance && (expected_next == q_end[k*SEQ_W+:SEQ_W])) q_live[k] <= 1'b0;
+        if (expected == q_end[k*SEQ_W+:SEQ_W]) q_live[k] <= 1'b0;
       end
       if (enqueue) begin
         q_wr <= q_wr + PTR_ONE;
-        q_live[q_wr] <= enq_live;
+        q_live[q_wr] <= 1'b1;
       end
     end
   end
@@ -229,15 +208,9 @@ module pal_fl_rx_nakq (
     if (!rst_n) begin
       q_first <= {(DEPTH * SEQ_W) {1'b0}};
       q_end   <= {(DEPTH * SEQ_W) {1'b0}};
-    end else begin
-      for (k = 0; k < DEPTH; k = k + 1) begin
-        if (advance && (expected == q_first[k*SEQ_W+:SEQ_W]))
-          q_first[k*SEQ_W+:SEQ_W] <= expected_next;
-      end
-      if (tail_write) begin
-        q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first_trim;
-        q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
-      end
+    end else if (enqueue) begin
+      q_first[q_wr*SEQ_W+:SEQ_W] <= enq_first;
+      q_end[q_wr*SEQ_W+:SEQ_W]   <= enq_end;
     end
   end
 
@@ -273,7 +246,7 @@ module pal_fl_rx_nakq (
         nak_kind_q   <= PAL_FL_NAK_GOBACK;
         nak_first_q  <= expected;
         nak_cnt_q    <= {CNT_W{1'b0}};
-      end else if (!clear && !drop && (left != {(QUEUE_W + 1) {1'b0}})) begin
+      end else if (!clear && !drop && shown && (left != {(QUEUE_W + 1) {1'b0}})) begin
         nak_valid_q  <= 1'b1;
         nak_queued_q <= 1'b1;
         nak_kind_q   <= PAL_FL_NAK_SEL;
