@@ -390,6 +390,36 @@ same cycle. The payload shares are kept beside the banks in a 128-entry
 register file through ``pal_ram_1r1w``, so the share of the next flit to
 replay is ready before its boundary.
 
+The replay controller chooses in every cycle the flit it presents next and
+reads its share. ``fe_rpl_take`` comes late in the cycle from the
+encoder's boundary logic, so the next go-back pointer and the next
+presented flit are formed both for a cycle with a take and for one
+without, from registers and the registered ack, and the take only selects
+between them. With the take at the front of that logic, the path to
+``fr_rpl_seq`` did not meet the clock in synthesis of the whole block. The
+end of the head range is kept in a register beside its first number and
+count, because a trim moves only the first number, and the test of whether
+an ack passes the range then needs no trim.
+
+Synthesis of the unit alone (``make flsynth-rpl``) meets 400 MHz at the
+ASAP7 slow corner with the bridge's constraints. The unit has not been
+laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 14 14
+
+   * - Unit
+     - Worst slack, layout estimate
+     - Worst slack, before buffering
+     - Cells
+     - Registers
+   * - ``pal_fl_rpl``
+     - 344 ps
+     - 113 ps
+     - 2,160
+     - 274
+
 Unit ports
 ----------
 
@@ -679,13 +709,18 @@ and lets the bypass decide in cycle V.
      - Event for a data flit with ``fd_rx_valid`` in cycle V
    * - V
      - Classification. Bypass or store decided. A newly missing run is
-       pushed, or a go-back armed.
+       found and registered.
    * - V+1
      - E, H, the bitmap and ``fq_held`` show the flit. ``fq_ev_dup`` is
        high for a duplicate. Beat 0 is written, unless the flit bypasses.
+       The missing run is queued, or a go-back armed.
    * - V+2
-     - ``fq_ack`` and ``fq_nak_*`` reflect the E of cycle V+1. A bypassed
-       flit's beat 0 is on ``m_axis`` and D has stepped past it.
+     - ``fq_ack`` reflects the E of cycle V+1, and ``fq_nak_*`` shows a
+       go-back armed in V+1. A bypassed flit's beat 0 is on ``m_axis`` and
+       D has stepped past it.
+   * - V+3
+     - ``fq_nak_*`` shows the missing run, if the queue held nothing ahead
+       of it.
    * - V+2 to V+5
      - A bypassed flit's beats 0 to 3 are on ``m_axis``.
 
@@ -770,10 +805,50 @@ queues the run from E up to the first held flit, or up to H when no flit
 is held, under the same rules as a missing run, so a run longer than 15
 arms a go-back. The first held flit is found with two ``pal_ffs`` trees
 over the bitmap, one over the bits above E's bit and one over all of them
-for the wrap. The timer's range goes only into an empty queue with no
-go-back armed, in the cycle after the fire, or one cycle later when a
-missing run is pushed in that cycle. It is given up when the queue holds
-a range, or when E has moved or the hole has closed by then.
+for the wrap. The search is registered, and the queue uses it in the next
+cycle only if E, H and the bitmap have not changed in between. The
+timer's range goes only into an empty queue with no go-back armed, in the
+cycle after the fire, or one cycle later when a flit classified in the
+cycle of the fire changed E, H or the bitmap. It is given up when the
+queue holds a range, or when E has moved or the hole has closed by then.
+
+Timing
+~~~~~~
+
+The hole timer's search and the NAK queue's push are a cycle apart. The
+search runs from E through both find-first-set trees, and with the push
+behind it in one cycle the path to the queue entries did not meet the
+clock. The missing run of a classified flit is registered as well, which
+keeps the subtraction from ``fd_rx_seq`` off the push.
+
+The encoder decodes ``fe_nak_take`` late in the cycle, so no arithmetic
+follows the take. The head is trimmed from registers alone, and a take
+presents the range behind it as it was queued. That range starts at or
+above the end of the taken one, which E had not reached in the cycle
+before, so it needs no trim. Should it ever lie partly below E, it is not
+presented in that cycle and is trimmed as the head in the next. The
+bypass takes a flit numbered E as fresh when E's own bit is clear, which
+keeps the bitmap read at S and the offset subtraction off the path to the
+banks.
+
+Synthesis of the unit alone (``make flsynth-rx``) meets 400 MHz at the
+ASAP7 slow corner with the bridge's constraints. The unit has not been
+laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 14 14
+
+   * - Unit
+     - Worst slack, layout estimate
+     - Worst slack, before buffering
+     - Cells
+     - Registers
+   * - ``pal_fl_rx``
+     - 505 ps
+     - 276 ps
+     - 11,028
+     - 2,014
 
 Protocol model findings
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -813,7 +888,10 @@ the difference is a decision of this design.
      - The hole timer queues only into an empty queue. A take pops before
        the pushes of its cycle. One dead head is dropped a cycle. A
        bypassed flit is not written to the buffer. A go-back carries
-       NAK_CNT = 0, as the specification says, where the model uses 1.
+       NAK_CNT = 0, as the specification says, where the model uses 1. A
+       missing run enters the queue at the end of V+1, a cycle after the
+       model's, and the hole timer's range waits in the cycle after a
+       classification rather than in it (Timing).
 
 Verification of the sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
