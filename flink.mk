@@ -109,6 +109,12 @@ flink-elab:
 	if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_flink.log; then echo "elab: findings in the pal_flink log"; exit 1; fi
 	@echo "flink-elab: passed"
 
+# Expected macros of a unit synthesized alone: the receive buffer's four
+# banks of two RAMs, and the replay buffer's four RAMs and the two register
+# files that hold its shares
+FL_SYN_MACROS_rx := fakeram7_256x256:8
+FL_SYN_MACROS_rpl := fakeram7_256x256:4 fakeregfile_128x64:2
+
 # Synthesize one unit alone with the bridge's constraints
 flsynth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -118,7 +124,7 @@ flsynth-%:
 	  > $(SYN_DIR)/pal_fl_$*/files.f
 	@echo "synth: pal_fl_$* alone"
 	@$(call synth_run,pal_fl_$*,$(SYN_DIR)/pal_fl_$*/files.f,$(SYN_DIR)/pal_fl_$*)
-	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,)
+	@$(call synth_summary,$(SYN_DIR)/pal_fl_$*,pal_fl_$*,$(FL_SYN_MACROS_$*))
 
 # The whole flit link at the slow corner, with the bridge's constraints
 .PHONY: flink-synth

@@ -11,7 +11,9 @@ module pal_fl_rx_nakq (
     high,
     advance,
     hole,
-    hole_end,
+    run_end,
+    run_long,
+    run_valid,
     push,
     push_first,
     push_end,
@@ -27,13 +29,11 @@ module pal_fl_rx_nakq (
   parameter CNT_W = 4;
   parameter QUEUE_W = 3;
   parameter TIMER_W = 16;
-  parameter NAK_MAX = 15;
 
   `include "pal_fl_flit.vh"
 
   localparam DEPTH = 1 << QUEUE_W;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
-  localparam [SEQ_W-1:0] NAK_LIMIT = NAK_MAX;
   localparam [QUEUE_W:0] COUNT_FULL = DEPTH;
   localparam [QUEUE_W:0] COUNT_ONE = 1;
   localparam [QUEUE_W-1:0] PTR_ONE = 1;
@@ -54,7 +54,9 @@ module pal_fl_rx_nakq (
   input wire [SEQ_W-1:0] high;
   input wire advance;
   input wire hole;
-  input wire [SEQ_W-1:0] hole_end;
+  input wire [SEQ_W-1:0] run_end;
+  input wire run_long;
+  input wire run_valid;
   input wire push;
   input wire [SEQ_W-1:0] push_first;
   input wire [SEQ_W-1:0] push_end;
@@ -89,14 +91,19 @@ module pal_fl_rx_nakq (
   wire take_entry;
   wire take_goback;
   wire [QUEUE_W:0] left;
-  wire [QUEUE_W-1:0] cand_idx;
-  reg [SEQ_W-1:0] cand_first;
-  reg [SEQ_W-1:0] cand_end;
-  reg cand_live;
-  wire cand_dead;
-  wire [SEQ_W-1:0] cand_behind;
-  wire [SEQ_W-1:0] cand_span;
-  wire cand_trim;
+  wire [QUEUE_W-1:0] next_idx;
+  wire [SEQ_W-1:0] head_first;
+  wire [SEQ_W-1:0] head_end;
+  wire head_dead;
+  wire [SEQ_W-1:0] head_behind;
+  wire [SEQ_W-1:0] head_span;
+  wire head_trim;
+  wire [SEQ_W-1:0] head_trim_first;
+  wire [CNT_W-1:0] head_trim_span;
+  wire [SEQ_W-1:0] next_first;
+  wire [SEQ_W-1:0] next_end;
+  wire next_above;
+  wire shown;
   wire [SEQ_W-1:0] trim_first;
   wire [CNT_W-1:0] trim_span;
   wire drop;
@@ -122,42 +129,46 @@ module pal_fl_rx_nakq (
   assign take_entry = fe_nak_take && nak_valid_q && nak_queued_q;
   assign take_goback = fe_nak_take && nak_valid_q && !nak_queued_q;
 
-  // Head after the take
+  // Head trimmed against E, or dropped when dead
+  assign head_first = q_first[q_rd*SEQ_W+:SEQ_W];
+  assign head_end = q_end[q_rd*SEQ_W+:SEQ_W];
+  assign head_dead = !q_live[q_rd] || (expected == head_end);
+  assign head_behind = expected - head_first;
+  assign head_span = head_end - head_first;
+  assign head_trim = head_behind < head_span;
+  assign head_trim_first = head_trim ? expected : head_first;
+  assign head_trim_span = head_end[CNT_W-1:0] - head_trim_first[CNT_W-1:0];
+
+  // Range behind the head. It starts at or above the end of the head, which
+  // E had not reached in the cycle the head was presented, so it needs no
+  // trim when a take makes it the head. One that would is not presented in
+  // that cycle, and it is trimmed as the head in the next, which keeps the
+  // trim's arithmetic off the take.
+  assign next_idx = q_rd + PTR_ONE;
+  assign next_first = q_first[next_idx*SEQ_W+:SEQ_W];
+  assign next_end = q_end[next_idx*SEQ_W+:SEQ_W];
+  assign next_above = (next_first - expected) < (next_end - expected);
+
+  // Head after the take. The take comes late from the encoder's boundary
+  // logic, so it only picks one of the two.
   assign left = q_count - {{QUEUE_W{1'b0}}, take_entry};
-  assign cand_idx = q_rd + {{(QUEUE_W - 1) {1'b0}}, take_entry};
-
-  always @(*) begin
-    cand_first = {SEQ_W{1'b0}};
-    cand_end   = {SEQ_W{1'b0}};
-    cand_live  = 1'b0;
-    for (k = 0; k < DEPTH; k = k + 1) begin
-      if (cand_idx == k[QUEUE_W-1:0]) begin
-        cand_first = q_first[k*SEQ_W+:SEQ_W];
-        cand_end   = q_end[k*SEQ_W+:SEQ_W];
-        cand_live  = q_live[k];
-      end
-    end
-  end
-
-  // Trim against E or drop
-  assign cand_dead = !cand_live || (expected == cand_end);
-  assign cand_behind = expected - cand_first;
-  assign cand_span = cand_end - cand_first;
-  assign cand_trim = cand_behind < cand_span;
-  assign trim_first = cand_trim ? expected : cand_first;
-  assign trim_span = cand_end[CNT_W-1:0] - trim_first[CNT_W-1:0];
-  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && cand_dead;
+  assign trim_first = take_entry ? next_first : head_trim_first;
+  assign trim_span = take_entry ? next_end[CNT_W-1:0] - next_first[CNT_W-1:0] : head_trim_span;
+  assign drop = (left != {(QUEUE_W + 1) {1'b0}}) && (take_entry ? !q_live[next_idx] : head_dead);
+  assign shown = take_entry ? next_above : 1'b1;
   assign pops = {{QUEUE_W{1'b0}}, take_entry} + {{QUEUE_W{1'b0}}, drop};
   assign kept = q_count - pops;
 
   // Queue a new range, or the hole timer's range in a cycle without one. The
   // timer's range goes only into an empty queue, and it is given up if its
-  // hole has closed meanwhile.
-  assign retry_push = retry_due && hole && !push && !goback_due && (kept == {(QUEUE_W + 1) {1'b0}});
-  assign retry_long = retry_push && ((hole_end - expected) > NAK_LIMIT);
+  // hole has closed meanwhile. Its run was found in the cycle before, and it
+  // waits a cycle when that run no longer holds.
+  assign retry_push = retry_due && run_valid && hole && !push && !goback_due
+      && (kept == {(QUEUE_W + 1) {1'b0}});
+  assign retry_long = retry_push && run_long;
   assign any_push = push || (retry_push && !retry_long);
   assign enq_first = push ? push_first : expected;
-  assign enq_end = push ? push_end : hole_end;
+  assign enq_end = push ? push_end : run_end;
   assign overflow = any_push && (kept == COUNT_FULL);
 
   // Go-back fallback. An armed go-back is dropped unsent once E reaches H.
@@ -214,7 +225,7 @@ module pal_fl_rx_nakq (
       retry_due  <= 1'b0;
     end else begin
       hole_timer <= (timer_run && !timer_hit) ? timer_inc[TIMER_W-1:0] : {TIMER_W{1'b0}};
-      retry_due  <= !clear && (timer_hit || (retry_due && hole && !advance && push));
+      retry_due <= !clear && (timer_hit || (retry_due && hole && !advance && (push || !run_valid)));
     end
   end
 
@@ -235,7 +246,7 @@ module pal_fl_rx_nakq (
         nak_kind_q   <= PAL_FL_NAK_GOBACK;
         nak_first_q  <= expected;
         nak_cnt_q    <= {CNT_W{1'b0}};
-      end else if (!clear && !drop && (left != {(QUEUE_W + 1) {1'b0}})) begin
+      end else if (!clear && !drop && shown && (left != {(QUEUE_W + 1) {1'b0}})) begin
         nak_valid_q  <= 1'b1;
         nak_queued_q <= 1'b1;
         nak_kind_q   <= PAL_FL_NAK_SEL;
