@@ -83,6 +83,7 @@ module pal_fl_rx_chk #(
 
   // Buffer rows: which flit wrote each, and the flit being read for delivery
   owner_t own[4][ROWS];
+  owner_t own_next[4][ROWS];
   owner_t pend[4][$];
   owner_t deliv;
   int deliv_age;
@@ -136,9 +137,10 @@ module pal_fl_rx_chk #(
         got[s] <= 1'b0;
       end
       for (int b = 0; b < 4; b++) begin
-        for (int r = 0; r < ROWS; r++) own[b][r] <= '{valid: 1'b0, seq: 0, epoch: 0};
+        for (int r = 0; r < ROWS; r++) own_next[b][r] = '{valid: 1'b0, seq: 0, epoch: 0};
         pend[b].delete();
       end
+      own <= own_next;
       cap_on <= 1'b0;
       cap_seq <= 0;
       out_beat <= 0;
@@ -177,18 +179,23 @@ module pal_fl_rx_chk #(
         for (int b = 0; b < 4; b++)
         pend[b].push_back('{valid: 1'b1, seq: int'(fd_rx_seq), epoch: epoch});
       end
+      // Update the row owners in a copy and write it back whole. A
+      // nonblocking write to an array of structures inside a loop does not
+      // build in the coverage simulator.
+      own_next = own;
       for (int b = 0; b < 4; b++) begin
         if (bank_ce[b] && bank_we[b] && pend[b].size() != 0) begin
-          own[b][bank_addr[b*ROW_W+:ROW_W]] <= pend[b].pop_front();
+          own_next[b][bank_addr[b*ROW_W+:ROW_W]] = pend[b].pop_front();
         end
         if (bank_ce[b] && !bank_we[b]) begin
-          own[b][bank_addr[b*ROW_W+:ROW_W]].valid <= 1'b0;
+          own_next[b][bank_addr[b*ROW_W+:ROW_W]].valid = 1'b0;
           if (b == 0) begin
             deliv <= own[0][bank_addr[0+:ROW_W]];
             deliv_age <= 0;
           end
         end
       end
+      own <= own_next;
       if (deliv.valid) deliv_age <= deliv_age + 1;
       if (deliv.valid && deliv_age >= 3) deliv.valid <= 1'b0;
 
