@@ -114,7 +114,9 @@ module tb;
 
   // Flits as written: payload share and beats, by number
   logic [95:0] w_share[longint];
-  logic [DATA_W-1:0] w_beat[longint][4];
+  // Beats are packed per flit, because Verilator stops with an internal
+  // error on an unpacked array inside an associative array
+  logic [3:0][DATA_W-1:0] w_beat[longint];
 
   // Beats the stand-ins send or expect, by step
   typedef struct {

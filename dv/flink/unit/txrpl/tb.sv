@@ -119,7 +119,9 @@ module tb;
   );
 
   // Flits as the upper layer sent them, by the number they must get
-  logic [DATA_W-1:0] sent[int][4];
+  // Beats are packed per flit, because Verilator stops with an internal
+  // error on an unpacked array inside an associative array
+  logic [3:0][DATA_W-1:0] sent[int];
   int sent_flits;
   logic [DATA_W-1:0] cur[4];
   int cur_pos;
