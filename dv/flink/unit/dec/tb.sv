@@ -125,6 +125,23 @@ module tb;
     $error("cycle %0d: %s", cycle, msg);
   endfunction
 
+  // Flip bits of one byte or one bit. The position is passed in, so it is
+  // drawn once, where Verilator would draw a random index of a compound
+  // assignment twice.
+  function automatic flit_t flip_byte(input flit_t f, input int at, input bit [7:0] v);
+    flit_t g;
+    g = f;
+    g[8*at+:8] ^= v;
+    return g;
+  endfunction
+
+  function automatic flit_t flip_bit(input flit_t f, input int at);
+    flit_t g;
+    g = f;
+    g[at] = ~g[at];
+    return g;
+  endfunction
+
   // Judge a whole flit and queue what the decoder must do with it
   function automatic void flit_done(flit_t f);
     judge_t j;
@@ -494,7 +511,7 @@ module tb;
     repeat (200) begin
       f = good_flit();
       for (int k = 0; k < PAL_FL_RS_LANES; k++)
-        f[8*(4*$urandom_range(63)+k)+:8] ^= 8'($urandom_range(1, 255));
+        f = flip_byte(f, 4 * $urandom_range(63) + k, 8'($urandom_range(1, 255)));
       expect_ref(f, V_PASS, 4, "one bad byte in each interleave");
       send(f);
     end
@@ -531,9 +548,9 @@ module tb;
         f = good_flit();
         n = $urandom_range(2, 60);
         if ($urandom_range(1)) begin
-          repeat (n) f[8*$urandom_range(255)+:8] ^= 8'($urandom_range(1, 255));
+          repeat (n) f = flip_byte(f, $urandom_range(255), 8'($urandom_range(1, 255)));
         end else begin
-          repeat (4 * n) f[$urandom_range(2047)] ^= 1'b1;
+          repeat (4 * n) f = flip_bit(f, $urandom_range(2047));
         end
         send(f);
       end
@@ -560,7 +577,7 @@ module tb;
       send(g);
       // a payload change with the parity rewritten and the CRC left
       g = f;
-      g[8*$urandom_range(PAL_FL_CRC_BYTE-1)+:8] ^= 8'($urandom_range(1, 255));
+      g = flip_byte(g, $urandom_range(PAL_FL_CRC_BYTE - 1), 8'($urandom_range(1, 255)));
       g = rs_encode(g);
       expect_ref(g, V_CRC, 0, "stale CRC");
       send(g);
@@ -568,7 +585,7 @@ module tb;
       g = f;
       g[8*PAL_FL_CRC_BYTE+:8] ^= 8'h01;
       g = rs_encode(g);
-      g[8*$urandom_range(255)+:8] ^= 8'h80;
+      g = flip_byte(g, $urandom_range(255), 8'h80);
       expect_ref(g, V_CRC, 1, "stale CRC and a corrected byte");
       send(g);
     end
@@ -654,7 +671,7 @@ module tb;
         send(f);
         h.nak = PAL_FL_NAK_SEL;
         f = flit_build('0, h);
-        f[8*$urandom_range(255)+:8] ^= 8'h10;
+        f = flip_byte(f, $urandom_range(255), 8'h10);
         send(f);
       end
       checkpoint("impossible headers");
@@ -751,7 +768,7 @@ module tb;
         f = good_flit();
         pick = $urandom_range(99);
         if (pick < 40) ;
-        else if (pick < 70) repeat ($urandom_range(1, 4)) f[8*$urandom_range(255)+:8] ^= 8'($urandom);
+        else if (pick < 70) repeat ($urandom_range(1, 4)) f = flip_byte(f, $urandom_range(255), 8'($urandom));
         else if (pick < 80) f = add_burst(f, $urandom_range(2047 - 40), $urandom_range(1, 40));
         else if (pick < 90) begin
           hdr_t h;
@@ -759,7 +776,7 @@ module tb;
           h.ack = h.ack + 10'($urandom_range(1, 200));
           f[8*PAL_FL_HDR_BYTE+:64] = hdr_pack(h);
           f = flit_reseal(f);
-        end else f[$urandom_range(2047)] ^= 1'b1;
+        end else f = flip_bit(f, $urandom_range(2047));
         if ($urandom_range(9) == 0) send(f, $urandom_range(1, 3));
         else send(f);
         if ($urandom_range(3) == 0) idle($urandom_range(1, 3));

@@ -750,7 +750,10 @@ module tb;
         f = rs_encode(f);
       end
       6: begin  // a bad CRC with the code rewritten
-        f[8*$urandom_range(0, 235)+:8] ^= 8'($urandom_range(1, 255));
+        // Draw the byte first, because Verilator draws a random index of a
+        // compound assignment twice
+        pos = 8 * $urandom_range(0, 235);
+        f[pos+:8] ^= 8'($urandom_range(1, 255));
         f = rs_encode(f);
       end
       default: ;
