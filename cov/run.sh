@@ -3,8 +3,9 @@
 
 set -u
 
-# Arguments: build folder, data folder, then jobs as unit:NAME:SEED or
-# top:TEST:SEED. A failed run does not stop the others.
+# Arguments: build folder, data folder, then jobs as KIND:NAME:SEED, where
+# KIND is unit or top for the bridge and flunit or fltop for the flit link.
+# A failed run does not stop the others.
 build_dir=$1
 dat_dir=$2
 shift 2
@@ -18,6 +19,8 @@ bench() {
   case $1 in
     unit:*) echo "unit-${rest%%:*} dv/unit/${rest%%:*}/files.f" ;;
     top:*) echo "top dv/top/files.f" ;;
+    flunit:*) echo "flunit-${rest%%:*} dv/flink/unit/${rest%%:*}/files.f" ;;
+    fltop:*) echo "fltop dv/flink/top/files.f" ;;
   esac
 }
 
@@ -45,7 +48,7 @@ run_one() {
   base=$dat_dir/$kind-$name-$seed
   rm -f "$base.dat" "$base.verdict"
   args=""
-  [ "$kind" = top ] && args="+test=$name"
+  case $kind in top | fltop) args="+test=$name" ;; esac
   if [ ! -f "$build_dir/$2/built" ]; then
     verdict="FAIL $kind $name seed $seed (no build)"
   elif timeout "$timeout_s" "$build_dir/$2/obj/Vtb" +verilator+seed+"$seed" \
@@ -70,10 +73,10 @@ for job in "$@"; do
   [ -n "$(bench "$job")" ] || { echo "coverage: bad job '$job'"; exit 1; }
 done
 
-# Build each testbench once, the top-level one first because it takes longest
+# Build each testbench once, the top-level ones first because they take longest
 benches=$(for job in "$@"; do bench "$job" | tr ' ' '|'; done | sort -u)
 running=0
-for pair in $(echo "$benches" | grep '^top'; echo "$benches" | grep -v '^top'); do
+for pair in $(echo "$benches" | grep -E '^(fl)?top'; echo "$benches" | grep -v -E '^(fl)?top'); do
   build_one "${pair%%|*}" "${pair#*|}" &
   running=$((running + 1))
   if [ $running -ge $(( (cores + 1) / 2 )) ]; then

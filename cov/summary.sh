@@ -4,11 +4,12 @@
 set -u
 
 # Arguments: report folder with the runs' data in dat/, lowest line and
-# branch percentage, and the test plan whose cover points must be hit (none
-# when empty)
+# branch percentage, the test plan whose cover points must be hit (none when
+# empty), and the sources counted as an lcov pattern (rtl/* when empty)
 dir=$1
 min=$2
 plan=${3:-}
+sources=${4:-rtl/*}
 
 # Merge every run
 dats=$(ls "$dir"/dat/*.dat 2>/dev/null)
@@ -16,11 +17,11 @@ dats=$(ls "$dir"/dat/*.dat 2>/dev/null)
 echo "coverage: merging $(echo "$dats" | wc -l) data files"
 verilator_coverage --write "$dir/merged.dat" $dats || exit 1
 
-# Summarize the line and the branch points of rtl/ with lcov
+# Summarize the line and the branch points of the counted sources with lcov
 status=0
 for kind in line branch; do
   verilator_coverage --filter-type "$kind" --write-info "$dir/$kind-all.info" "$dir/merged.dat" &&
-    lcov --rc branch_coverage=1 --extract "$dir/$kind-all.info" 'rtl/*' -o "$dir/$kind.info" \
+    lcov --rc branch_coverage=1 --extract "$dir/$kind-all.info" "$sources" -o "$dir/$kind.info" \
       > "$dir/$kind.log" 2>&1 &&
     lcov --rc branch_coverage=1 --summary "$dir/$kind.info" > "$dir/$kind.txt" 2>&1 ||
     { cat "$dir/$kind.log" "$dir/$kind.txt" 2>/dev/null; exit 1; }
