@@ -49,8 +49,52 @@ typedef enum int {
 class fl_cov;
   int hits[CP_COUNT];
 
+  // One bin per cover point of the test plan
   covergroup cg_points with function sample (cp_e point);
-    cp_point: coverpoint point;
+    cp_point: coverpoint point {
+      bins CP_SEQ_WRAP = {CP_SEQ_WRAP};
+      bins CP_CORRECTED = {CP_CORRECTED};
+      bins CP_CORRECTED_4 = {CP_CORRECTED_4};
+      bins CP_BURST_25 = {CP_BURST_25};
+      bins CP_BURST_26_REJECTED = {CP_BURST_26_REJECTED};
+      bins CP_UNCORR = {CP_UNCORR};
+      bins CP_CRC_ERR = {CP_CRC_ERR};
+      bins CP_HDR_ERR = {CP_HDR_ERR};
+      bins CP_CUT = {CP_CUT};
+      bins CP_DROP = {CP_DROP};
+      bins CP_DUP = {CP_DUP};
+      bins CP_SNAK_SENT = {CP_SNAK_SENT};
+      bins CP_SNAK_RANGE = {CP_SNAK_RANGE};
+      bins CP_GNAK_SENT = {CP_GNAK_SENT};
+      bins CP_HOLE_TIMER = {CP_HOLE_TIMER};
+      bins CP_HOLE_TIMER_WRAP = {CP_HOLE_TIMER_WRAP};
+      bins CP_REPLAY_SELECTIVE = {CP_REPLAY_SELECTIVE};
+      bins CP_REPLAY_CORRUPTED = {CP_REPLAY_CORRUPTED};
+      bins CP_GOBACK = {CP_GOBACK};
+      bins CP_TIMER_REWIND = {CP_TIMER_REWIND};
+      bins CP_THREE_HOLES = {CP_THREE_HOLES};
+      bins CP_NAKQ_OVERFLOW = {CP_NAKQ_OVERFLOW};
+      bins CP_ED_128 = {CP_ED_128};
+      bins CP_RETRAIN = {CP_RETRAIN};
+      bins CP_RETRAIN_MID_REPLAY = {CP_RETRAIN_MID_REPLAY};
+      bins CP_LINK_LOSS = {CP_LINK_LOSS};
+      bins CP_FAILED = {CP_FAILED};
+      bins CP_FAILED_TIMEOUT = {CP_FAILED_TIMEOUT};
+      bins CP_FLUSH_PEER_INIT = {CP_FLUSH_PEER_INIT};
+      bins CP_FLUSH_REINIT = {CP_FLUSH_REINIT};
+      bins CP_INIT_REPEATED = {CP_INIT_REPEATED};
+      bins CP_LOST_TX = {CP_LOST_TX};
+      bins CP_LOST_RX = {CP_LOST_RX};
+      bins CP_FRAME_EARLY = {CP_FRAME_EARLY};
+      bins CP_FRAME_LATE = {CP_FRAME_LATE};
+      bins CP_FRAME_FLUSHED = {CP_FRAME_FLUSHED};
+      bins CP_TVALID_PAUSE = {CP_TVALID_PAUSE};
+      bins CP_WINDOW_FULL = {CP_WINDOW_FULL};
+      bins CP_WINDOW_ONE = {CP_WINDOW_ONE};
+      bins CP_RESET_FIRST_CYCLE = {CP_RESET_FIRST_CYCLE};
+      bins CP_CTRL_IN_ARRIVAL = {CP_CTRL_IN_ARRIVAL};
+      bins CP_REG_UNDER_TRAFFIC = {CP_REG_UNDER_TRAFFIC};
+    }
   endgroup
 
   covergroup cg_rx with function sample (int verdict, int corr, int ftype);
