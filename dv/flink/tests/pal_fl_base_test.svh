@@ -115,6 +115,10 @@ class fl_test;
     fl_flit_txn t;
     t = new();
     t.bad_pct = 100;
+    // Turn the frame mix off, because the frame and its length are fixed
+    // here. Verilator draws a dist choice before the inline constraints and
+    // then fails the draw.
+    t.c_frame.constraint_mode(0);
     if (!t.randomize() with {
           frame == kind;
           beats == n;
