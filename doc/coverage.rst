@@ -193,3 +193,100 @@ and a head-cache refill for a class below its low mark
 (``pal_cell_queue.v``).
 
 Every cover point that the test plan requires was hit.
+
+Flit link
+---------
+
+The flit link has its own run, gate and report, and counts only the
+sources under ``rtl/flink/``. The bridge's figures above still count
+``rtl/`` as before, and its runs never build the flit link. Run it from the
+repository root::
+
+    make flink-coverage
+
+This builds every unit testbench in ``FL_TESTS``
+(``dv/flink/unit/NAME/files.f``) and the top-level testbench
+(``dv/flink/top/files.f``) under Verilator with the options above, runs
+each unit test and each test in ``FL_TOP_TESTS`` (with ``+test=NAME``) on
+its seeds from ``flink.mk``, and fails if the line or the branch coverage
+of ``rtl/flink/`` is below 90% or a cover point in the "Cover points"
+table of the flit link test plan was never hit. ``make coverage`` runs
+``make flink-coverage`` first. You can measure one flit link testbench
+with ``make flink-coverage-NAME``, where NAME is a unit test
+(``flink-coverage-rx``) or a top-level test (``flink-coverage-holes3``),
+without the gate. The results are placed in ``build/cov/flink`` (or
+``build/cov/flink-NAME``), laid out as for the bridge, and the shared
+blocks of ``rtl/common`` appear in the data but not in the figures.
+
+The options that only the simulator takes (the random start state of
+``enc_loop``, ``rx``, ``rx_small`` and ``fl_random_init``) are not given
+to Verilator, so those runs start from zero.
+
+The flit link adds these exclusions to ``cov/exclusions.vlt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/flink/tx/pal_fl_par_slice.v``
+     - 24 to 113
+     - The constant functions ``gf_mul``, ``x_pow``, ``coef_of``,
+       ``data_mask`` and ``par_mask``, evaluated for the localparam masks
+       at elaboration and never at run time
+   * - ``rtl/flink/enc/pal_fl_enc_tail.v``
+     - 43 to 60
+     - The constant function ``rem_coef``, as above
+   * - ``rtl/flink/dec/pal_fl_dec_loc.v``
+     - 58 to 65
+     - The constant function ``gf_pow``, as above
+   * - ``rtl/flink/dec/pal_fl_dec_frame.v``
+     - 74 to 81
+     - The constant function ``gf_pow``, as above
+   * - ``rtl/flink/lnk/pal_fl_lnk.v``
+     - 348
+     - The ``default:`` arm of the link state case. The state register
+       only takes the five named codes, so the arm for the three unused
+       codes cannot be reached
+
+The figures below were measured with ``make flink-coverage`` on the tree
+before the last testbench change (the frame mix of ``bad_frame``). That
+run built the 9 unit testbenches and the top-level testbench and made 67
+runs. 65 passed, and ``tlast_early`` and ``reset_mid_flit`` failed, so the
+run failed. Both failed because Verilator draws the frame's ``dist``
+before the inline constraints of ``bad_frame`` and then reports the draw
+as failed. The frame mix is now turned off in ``bad_frame``. Both tests
+then passed in the simulator and, rebuilt, under Verilator, and their data
+merged with that of the 65 other runs gave the same line and branch
+figures and hit every cover point of the plan. ``make flink-coverage``
+has not yet been run whole on the current tree. The whole run took 19
+minutes on a shared machine with 8 cores under a load of about 20, of
+which the builds took about 9. The top-level tests that randomize the
+most take longest under Verilator (``goodput``, ``correctable`` and
+``uncorrectable`` up to 3 minutes each under that load).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines of the line points
+     - Branches of the branch points
+   * - ``rtl/flink/lnk/pal_fl_lnk.v``
+     - 52/53
+     - 221/234
+   * - ``rtl/flink/rpl/pal_fl_rpl.v``
+     - 76/76
+     - 278/300
+   * - The other files with points
+     - 389/389
+     - 1,289/1,295
+   * - Total of ``rtl/flink/``
+     - 517/518 (99.8%)
+     - 1,788/1,829 (97.8%)
+
+Both totals are above the 90% gate. The line never run is the saturation
+of the retrain count in ``pal_fl_lnk.v``, and the branch of a link loss
+in ACTIVE with the retrain count over its limit is never taken either.

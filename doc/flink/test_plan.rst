@@ -28,7 +28,10 @@ or passed, its state changes and its duplicates.
 
 The testbench also builds in Verilator 5.052 (``--binary --timing
 --assert``, with zlib linked), which is the simulator for line and branch
-coverage.
+coverage. ``make flink-coverage`` runs every unit and top-level test there
+on the seeds above, and fails below 90% of the lines or the branches of
+``rtl/flink/`` or when a cover point below was never hit. The coverage
+guide describes it.
 
 Testbench
 ---------
@@ -380,12 +383,12 @@ than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
 
-The testbench was built in Verilator 5.052 with every bound checker but
-the receive sequencer's, which Verilator refuses (a nonblocking
-assignment to an array of structures in a loop), and ``smoke``,
-``peer_reset_inits`` and ``hdr_impossible`` passed there. Line and branch coverage was not
-measured, and there are no formal proofs or mutant runs of the whole
-block.
+Every unit testbench and the top-level testbench build in Verilator 5.052
+with every bound checker, and ``make flink-coverage`` ran every unit and
+top-level run there. ``tlast_early`` and ``reset_mid_flit`` failed in that
+run on a draw of ``bad_frame`` and passed after its frame mix was turned
+off. The figures are in the coverage guide. There are no formal proofs or
+mutant runs of the whole block.
 
 Before the block was wired, the testbench was checked against a
 behavioural stand-in written from the specification outside the
