@@ -252,20 +252,14 @@ The flit link adds these exclusions to ``cov/exclusions.vlt``:
        codes cannot be reached
 
 The figures below were measured with ``make flink-coverage`` on the tree
-before the last testbench change (the frame mix of ``bad_frame``). That
-run built the 9 unit testbenches and the top-level testbench and made 67
-runs. 65 passed, and ``tlast_early`` and ``reset_mid_flit`` failed, so the
-run failed. Both failed because Verilator draws the frame's ``dist``
-before the inline constraints of ``bad_frame`` and then reports the draw
-as failed. The frame mix is now turned off in ``bad_frame``. Both tests
-then passed in the simulator and, rebuilt, under Verilator, and their data
-merged with that of the 65 other runs gave the same line and branch
-figures and hit every cover point of the plan. ``make flink-coverage``
-has not yet been run whole on the current tree. The whole run took 19
-minutes on a shared machine with 8 cores under a load of about 20, of
-which the builds took about 9. The top-level tests that randomize the
-most take longest under Verilator (``goodput``, ``correctable`` and
-``uncorrectable`` up to 3 minutes each under that load).
+of the release, in a clean clone run through ``.ci/run`` on a machine with
+8 cores. It built the 9 unit testbenches and the top-level testbench and
+made 67 runs, all of which passed. Under Verilator the top-level tests that
+randomize the most take longest (``goodput``, ``correctable`` and
+``uncorrectable``, up to about 3 minutes each). Two tests once failed only
+under Verilator, because it draws the frame's ``dist`` before the inline
+constraints of ``bad_frame`` and then reports the draw as failed, so the
+frame mix is turned off in ``bad_frame``.
 
 .. list-table::
    :header-rows: 1
@@ -274,18 +268,21 @@ most take longest under Verilator (``goodput``, ``correctable`` and
    * - File
      - Lines of the line points
      - Branches of the branch points
+   * - ``rtl/flink/enc/pal_fl_enc.v``
+     - 43/43
+     - 168/174
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
      - 52/53
      - 221/234
    * - ``rtl/flink/rpl/pal_fl_rpl.v``
-     - 76/76
-     - 278/300
+     - 78/78
+     - 336/372
    * - The other files with points
-     - 389/389
-     - 1,289/1,295
+     - 343/343
+     - 1,174/1,174
    * - Total of ``rtl/flink/``
-     - 517/518 (99.8%)
-     - 1,788/1,829 (97.8%)
+     - 516/517 (99.8%)
+     - 1,899/1,954 (97.2%)
 
 Both totals are above the 90% gate. The line never run is the saturation
 of the retrain count in ``pal_fl_lnk.v``, and the branch of a link loss
