@@ -171,9 +171,9 @@ module pal_rxbuf (
     end
   end
 
-  // Completed cells stay in place and are picked by index, because a
-  // 2,048-bit shift register of direct flop-to-flop paths fails hold after
-  // clock tree synthesis
+  // Completed cells stay in place and are picked by index, so the 2,048-bit
+  // register neither shifts on every write nor forms direct flop-to-flop
+  // hold paths
   always @(posedge clk) begin
     if (acc) begin
       part_data <= acc_part;
