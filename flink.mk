@@ -31,7 +31,7 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
                 fl_model_m3_goback_nothing_missing fl_model_m4_lost_nak_no_held_flit \
                 fl_model_p1_bypass_moves_e fl_model_p2_read_meets_write \
                 fl_model_p3_bypass_behind_delivery random
-FL_SEEDS_random := 1 2 3 4
+FL_SEEDS_random ?= 1 2 3 4
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
                 $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
@@ -61,7 +61,7 @@ flink-lint:
 	slang --top pal_flink -Werror -f $(FL_FILES) -f dv/models/models.f
 	@echo "flink-lint: passed"
 
-# Every flit link unit test
+# Every flit link unit and top-level test
 flink-test:
 	@test -n "$(FL_TEST_RUNS)" || { echo "flink-test: no tests listed"; exit 1; }
 	@mkdir -p $(BUILD)/test

@@ -15,9 +15,8 @@ COV_UNIT_JOBS := $(foreach u,$(UNITS),$(foreach s,$(call cov_seeds,$(u)),unit:$(
 COV_TOP_JOBS := $(foreach t,$(TOP_TESTS),$(foreach s,$(call cov_seeds,$(t)),top:$(t):$(s)))
 
 # Flit link runs on the seeds of flink.mk
-FL_COV_TOP_TESTS := $(FL_TOP_TESTS)
 FL_COV_UNIT_JOBS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit:$(t):$(s)))
-FL_COV_TOP_JOBS := $(foreach t,$(FL_COV_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop:$(t):$(s)))
+FL_COV_TOP_JOBS := $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop:$(t):$(s)))
 
 # Run and summarize: $(1) report folder, $(2) jobs, $(3) lowest percentage,
 # $(4) test plan whose cover points must be hit, or nothing, $(5) sources
