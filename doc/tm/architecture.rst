@@ -1,0 +1,898 @@
+Traffic manager architecture
+============================
+
+The traffic manager (top ``pal_tm``) is the I/O die's egress traffic
+manager. Packets arrive on one 512-bit stream, each naming its class and
+its output port, and wait in a 256 KB shared cell buffer until a per-port
+scheduler sends them to one of eight Ethernet MACs. The block decides which
+packets the buffer takes, stops lossless classes at the source before the
+buffer runs out, and shares each port between classes by strict priority,
+deficit round robin and rate shaping. It runs on one 400 MHz clock with one
+active-low asynchronous reset.
+
+The rules seen at the ports and registers are in the traffic manager's
+interface specification (``doc/tm/interface.rst``). This document describes
+how the block is built. Sizes, widths and field layouts are defined in
+``rtl/tm/include/pal_tm_params.vh`` and ``pal_tm_cell.vh``, and the
+register map in ``pal_tm_regs.vh``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 8 56
+
+   * - Unit
+     - Module
+     - Prefix
+     - Job
+   * - Ingress
+     - ``pal_tm_in``
+     - ``ti_``
+     - AXI4-Stream slave, one packet context per class, queue tail table,
+       length, TKEEP, abort and oversize checks, cell writes, enqueue at
+       packet end, cut handoff to the discard walker.
+   * - Admission and accounting
+     - ``pal_tm_adm``
+     - ``ta_``
+     - Per-class and per-queue cell counts, reserved minimums, shared pool
+       with dynamic thresholds, lossless headroom, the answer for every
+       beat, per-class XOFF.
+   * - Cell buffer
+     - ``pal_tm_buf``
+     - ``tb_``
+     - 16 banks of single-port macros, one write and two reads per cycle,
+       per-bank free bitmaps, the allocator with its cap, the discard
+       walker.
+   * - Queue manager
+     - ``pal_tm_qm``
+     - ``tq_``
+     - Head cell, packet, cell and byte counts of 64 queues, head advance
+       from read data.
+   * - Scheduler and read engine
+     - ``pal_tm_sch``
+     - ``ts_``
+     - Per-port choice of the next queue (pause, strict priority, DWRR,
+       queue and port shapers), per-port packet walk, up to two reads per
+       cycle.
+   * - Port output
+     - ``pal_tm_out``
+     - ``to_``
+     - Per-port cell FIFO, start rule, 512 to 64-bit conversion, eight
+       AXI4-Stream masters.
+   * - Registers
+     - ``pal_tm_regs``
+     - ``tr_``
+     - APB, configuration, the per-queue window, counters, status,
+       interrupt.
+
+The common blocks of the bridge (``pal_fifo``, ``pal_skid``,
+``pal_rr_arb``, ``pal_ffs``, ``pal_ram_sp``) are used where they fit. Each
+unit has its own folder under ``rtl/tm`` with a file list named after it,
+and ``rtl/pal_tm.f`` lists them all.
+
+Queues and cells
+----------------
+
+Queue ``q`` holds the packets of class ``c`` for port ``p``, with
+``q = 8p + c`` (``{port, class}``). Class 7 is the highest priority.
+
+The buffer holds 4,096 cells of 64 bytes in 16 banks of 256 rows. Cell
+``n`` is row ``n[11:4]`` of bank ``n[3:0]`` (``{row, bank}``), so
+consecutive cell numbers fall in consecutive banks. Each bank is two
+``fakeram7_256x256`` macros for the cell's 512 data bits and one
+``fakeram7_256x32`` macro for its side field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - NEXT
+     - The next cell of the queue's chain: the packet's next cell, or
+       after a last cell the queue's empty tail cell.
+   * - 12
+     - EOP
+     - The cell is the last cell of its packet.
+   * - 18:13
+     - BYTES
+     - For a last cell, its byte count less one (0 for 1 byte, 63 for 64).
+       Zero in every other cell.
+   * - 31:19
+     - (none)
+     - Written as zero.
+
+Note that ``pal_ram_sp`` maps arrays above 4,096 bits to the 256 x 256
+macro only. The side field needs the wrapper to map a 256 x 32 array to
+``fakeram7_256x32``, a simulation model of that macro in ``dv/models``, and
+its library in synthesis (``tm.mk`` adds it).
+
+A read tag travels with every read and returns with its data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 5:0
+     - QUEUE
+     - The queue that owns the cell. Its port is ``QUEUE[5:3]``.
+   * - 6
+     - WALK
+     - A read of the discard walker. Such reads never leave the buffer.
+
+Chains and reserved cells
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each queue is one chain of cells, and every cell is written once with its
+data and side field together. Every queue therefore holds one empty cell at
+its tail, and every open packet holds the cell its next beat will fill.
+These are the reserved cells, at most 72 (64 tails and 8 next cells).
+
+* A first beat fills its queue's tail cell. A middle beat fills the
+  packet's next cell.
+* Every written beat takes one new cell from the allocator and writes it
+  into NEXT: the packet's next cell for a beat that is not last, the
+  queue's new tail for a last beat.
+* Enqueue at a last beat moves the queue's tail to the new tail in the
+  tail table and adds the packet to the queue manager. No RAM is written.
+
+The ingress keeps the tail table (64 entries of 12 bits), because only the
+ingress reads and moves it. The queue manager keeps the heads. An empty
+queue's head equals its tail, so the queue manager never needs the tail.
+Out of reset the tail and head of queue ``q`` are cell ``q``, so rows 0 to
+3 of every bank are reserved and every other cell is free.
+
+A reserved cell stays reserved from its take until it stops being a tail
+or a next cell: a next cell when its beat writes it, a tail when its
+packet is enqueued, and an open packet's next cell when the packet is cut.
+Writing a tail with a first beat does not release it. The allocator counts
+the reserved cells of each bank from these events.
+
+Pipeline
+--------
+
+Cycle ``n`` is the clock period that ends with edge ``n``. A signal is "in
+cycle ``n``" when it holds during that period and is sampled at edge
+``n``. The table follows one packet through an unloaded block, its last
+ingress beat in cycle 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Cycle
+     - Unit
+     - Step
+   * - 0
+     - (source)
+     - Last beat on ``s_axis``.
+   * - 1
+     - in
+     - Stage 1. Beat registered, class context read. A first beat reads
+       the tail table for its queue. Every beat that is being taken asks
+       admission (``ti_adm_*_s1``).
+   * - 2
+     - in, adm, buf
+     - Stage 2. Admission answers (``ta_ans_s2``). A taken beat takes the
+       allocator's cell (``ti_alloc_take_s2``). A last beat writes the new
+       tail into the tail table. ``ti_wr_bank_s2`` names the bank written
+       in cycle 3.
+   * - 3
+     - in, buf, qm
+     - Stage 3. Cell write (``ti_wr_*_s3``) into the bank macros. A last
+       beat enqueues (``ti_enq_*_s3``). A cut hands its chain to the
+       walker (``ti_cut_*_s3``).
+   * - 4
+     - sch
+     - ``tq_ready`` shows the packet. Candidate masks are registered.
+   * - 5
+     - sch
+     - Strict priority and DWRR choose the port's queue.
+   * - 6
+     - sch
+     - Read arbitration. The first cell's read is granted.
+   * - 7
+     - buf
+     - ``ts_rd0_*`` or ``ts_rd1_*`` in this cycle. The bank macro samples
+       the address at the end of the cycle.
+   * - 8
+     - buf
+     - Macro output.
+   * - 9
+     - buf, out, sch, qm
+     - ``tb_rd*_*`` returns the cell's data, side field and tag. The cell
+       is freed. The scheduler grants the next read of the packet from
+       NEXT, or on EOP forms the port's next candidates.
+   * - 10
+     - out
+     - The cell is in the port FIFO. The start rule holds (the packet's
+       last cell is held, or its next read is in flight), and the first
+       beat is registered.
+   * - 11
+     - out
+     - First beat on the port's ``m_axis``.
+
+The unloaded latency from the last ingress beat to the first port beat is
+11 cycles, against a target of at most 12. The steps add up as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 14 26
+
+   * - Step
+     - Cycles
+     - Cycles above
+   * - Ingress: beat registered, context and tail read
+     - 1
+     - 1
+   * - Ingress: admission decision and cell allocation
+     - 1
+     - 2
+   * - Ingress: cell write, enqueue on the last beat
+     - 1
+     - 3
+   * - Scheduler: candidates, then queue choice
+     - 2
+     - 4 to 5
+   * - Read engine: arbitration, bank read, return register
+     - 3
+     - 6 to 8
+   * - Output: FIFO and first beat registered
+     - 2
+     - 9 to 10
+
+Ingress takes one beat per cycle, so at most one cell is written and one
+packet enqueued per cycle. Every written cell is read once, so reads
+average at most one per cycle, and the second read port covers bursts of
+short cells. A full cell drains from a port in eight cycles.
+
+Forwards
+--------
+
+Two forwards are part of the pipeline and of its protocol model.
+
+**Tail forward, in ``pal_tm_in``.** A last beat writes its new tail into
+the tail table at the end of stage 2. A first beat of the same queue in
+stage 1 in that same cycle would read the old tail, the cell the last beat
+just wrote. Both beats are of one class, so they meet in one context. When
+the beat in stage 2 is a last beat of the same queue and takes a cell
+(``ti_alloc_take_s2``), the first beat takes ``tb_alloc_cell`` of that
+cycle. When that last beat is cut instead, the old tail stays the tail and
+the first beat takes it from the table. A first beat one cycle later reads
+the table and needs no forward. Back-to-back one-beat packets on one queue
+therefore fill distinct cells. The same path gives a middle beat the next
+cell that the beat before it took in the same cycle.
+
+**Count forward, in ``pal_tm_sch``.** A port's last read of a packet
+returns in cycle R (``tb_rd*_side`` with EOP). The queue manager moves the
+head to NEXT and decrements the packet count at the end of cycle R, so
+``tq_ready`` of cycle R still counts the packet being finished. When the
+scheduler forms candidates in cycle R, it uses ``tq_ready2`` (two or more
+packets) for the queue of that read instead of ``tq_ready``. The first
+read of the next packet is granted in cycle R + 2 at the earliest and reads
+``tq_head``, which has moved by then. The scheduler never chooses the
+finished packet a second time, and never reads the queue's empty tail as
+a packet.
+
+Allocation and the write-run bound
+----------------------------------
+
+The allocator presents one free cell in every cycle, ``tb_alloc_cell``,
+registered and recomputed in every cycle from the state of the cycle
+before. A take in a cycle uses the cell of that cycle and removes it from
+the free bitmap at the end of the cycle. The cell is picked as follows:
+
+#. From the next bank in round-robin order after the bank of the last take
+   that has a free cell, fewer than 5 reserved cells, and is not the bank
+   named by ``ti_wr_bank_s2`` (the bank written in the cycle of the take).
+#. If there is no such bank, the same order without the bank condition of
+   ``ti_wr_bank_s2``.
+#. If there is still none, the next bank that has a free cell, past the
+   cap. A packet is never cut while the buffer has a free cell.
+
+Within the bank the lowest free row is taken, found by ``pal_ffs`` over
+the bank's 256-bit bitmap. The pick registered at the end of a cycle must
+exclude a cell taken in that cycle, because rules 2 and 3 can pick the same
+bank twice in a row.
+
+A run of writes to one bank b on consecutive cycles is bounded as long as
+some other bank is eligible in rule 1 in every cycle of the run. A cell
+taken in cycle t is written in cycle t + 2 at the earliest, and no cell of
+b is taken in a cycle that writes b. Every cell written in the run was
+therefore reserved before the run began, so the run is no longer than b's
+reserved cells at its start, at most 5. The ingress never writes on the
+beat that is cut, dropped or aborted, so a cut never makes a tail writable
+again inside a run.
+
+At most 72 cells are reserved, and 15 banks at the cap would hold 75, so
+at least two banks are always below the cap. Rule 1 fails for every bank
+other than b only when those banks have no free cell, that is when all 256
+cells of a bank below the cap are in use. Then rule 2 or 3 applies, and a
+run of writes to b is bounded by b's reserved cells at the start of the run
+(at most 72) while another bank has a free cell, and by nothing else when
+b is the only bank with a free cell. The port FIFO is sized for runs of 5,
+so in that state a port can see a gap inside a frame. The interface
+specification states this limit.
+
+Read engine
+-----------
+
+Each port walks its current packet cell by cell. A port wants a read when
+it has a chosen packet with a known next cell, no read in flight, and
+``to_room`` for the port is high. A read returns its side field two cycles
+after its request, and the next read of the port is granted in that cycle,
+so a port reads at most one cell every three cycles.
+
+In every cycle the engine grants up to two reads for the next cycle. The
+two banks must differ from each other and from ``ti_wr_bank_s2``. Ports
+with ``to_low`` high go first, in round-robin order, then the other ports
+in round-robin order. While ``tb_walk_urgent`` is high, the second grant
+goes only to a low port and is otherwise left to the walker.
+
+A low port's read waits at most 5 cycles for writes to its bank and at
+most 4 cycles behind the seven other ports at two reads a cycle, so the
+read engine's worst delay W is 9 cycles. Several low ports that need one
+bank in the same cycles can add to this. The unit and top-level tests
+measure it with the no-gap assertion on every port.
+
+Discard walker
+~~~~~~~~~~~~~~
+
+A cut packet's first cell stays as its queue's tail. Its other cells form a
+chain from its second cell to its unwritten next cell, and the ingress
+hands that chain (first cell, last cell, cells, queue) to the walker. The
+walker holds up to 16 chains. It reads the side field of each written cell
+in a read slot that the engine left free, and frees the cell when the read
+returns. The last cell of a chain was never written, so it is freed
+without a read. The walker forms its request in the cycle of the request,
+from the engine's registered requests and the cycle's write, so it takes
+only a bank that neither uses.
+
+Every chain of k written cells took k + 2 beats of its class, so the
+walker's work grows by less than one read per cycle. While the walker holds
+8 or more chains, ``tb_walk_urgent`` is high and the engine leaves the
+second slot to it unless a low port needs it. Sixteen chains have not been
+shown to be enough in every case. The walker's bound checker asserts that
+the chain FIFO never overflows, and the tests that cut packets at the full
+ingress rate check it.
+
+Port output
+-----------
+
+Each port has a FIFO of 4 cells (16,384 data flops in all) and presents
+each cell as up to eight 64-bit beats. ``to_room`` is high while the cells
+held plus the port's read in flight are fewer than 4. ``to_low`` is high
+while a packet is in progress on the port and fewer than 16 beats are
+held. ``to_choose`` is high while fewer than 3 cells are held.
+
+The first beat of a packet is presented when the FIFO holds its last cell,
+or holds at least one of its cells and either a second cell or the port's
+next read is in flight. Take the start in cycle s, with the first beat in
+cycle s + 1 and the second cell's read in flight. That read returns in
+cycle s + 2, the third cell's read is granted then, and after a delay of W
+the third cell is in the FIFO in cycle s + 6 + W. Its first beat is beat 17
+of the packet, presented in cycle s + 17, so the start rule covers W up to
+10 cycles, and W is 9. From the third cell on, the FIFO fills as long as
+the read engine reads a port's cells faster than one per eight cycles.
+
+A port chooses its next packet when its current packet's last cell has
+returned and ``to_choose`` is high, so at most 16 beats are ahead of the
+new packet. The scheduler registers ``pause`` and forms candidates from
+that register, so a class whose pause is sampled high in cycle P can still
+be chosen by candidates formed in cycle P. That packet's first cell is
+requested in cycle P + 3 and returns in P + 5 at the earliest, the start
+rule holds in P + 6, and its first beat is presented in P + 7. With a
+delay of W on both of its first reads it starts in cycle P + 7 + 2W, 25
+cycles at W = 9, or after the 16 beats ahead of it, whichever is later.
+Both are within the pause bound of 32 cycles while ``m_axis_tready`` stays
+high.
+
+Signals between units
+---------------------
+
+Every signal below is driven from a flip-flop of its source unit, or from a
+RAM's registered output, unless the table says otherwise. A pulse is high
+for one cycle. Buses of several ports, classes or queues hold entry ``i``
+at bits ``[i*W+W-1:i*W]``.
+
+Ingress
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``ti_adm_valid_s1``
+     - adm
+     - 1
+     - A beat in stage 1 that is being taken asks admission. Not raised
+       for beats being discarded, for abort beats, or for a beat that the
+       ingress cuts itself (TKEEP fault, oversize).
+   * - ``ti_adm_first_s1``
+     - adm
+     - 1
+     - The beat is a packet's first beat.
+   * - ``ti_adm_queue_s1``
+     - adm
+     - 6
+     - The packet's queue. Its class is ``ti_adm_queue_s1[2:0]``.
+   * - ``ti_alloc_take_s2``
+     - buf
+     - 1
+     - Pulse: the beat in stage 2 takes ``tb_alloc_cell`` of this cycle.
+       Combinational from the stage 2 register and ``ta_ans_s2``.
+   * - ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``
+     - buf, sch
+     - 1, 4
+     - The bank written in the next cycle. Raised for every beat in
+       stage 2 that may write, before the admission answer is known, so it
+       may name a bank that is then not written.
+   * - ``ti_wr_valid_s3``
+     - buf
+     - 1
+     - Pulse: write one cell.
+   * - ``ti_wr_cell_s3``
+     - buf
+     - 12
+     - The cell.
+   * - ``ti_wr_data_s3``
+     - buf
+     - 512
+     - Beat data, byte ``i`` on bits ``[8i+7:8i]``. Bytes past the end of
+       a last beat are written as received.
+   * - ``ti_wr_side_s3``
+     - buf
+     - 19
+     - Side field (NEXT, EOP, BYTES).
+   * - ``ti_wr_release_s3``
+     - buf
+     - 1
+     - The written cell was an open packet's next cell, and is no longer
+       reserved. Low for a first beat, whose cell stays the queue's tail.
+   * - ``ti_enq_valid_s3``
+     - qm, buf
+     - 1
+     - Pulse: a packet is complete and joins its queue, in the cycle of
+       its last cell's write.
+   * - ``ti_enq_queue_s3``
+     - qm
+     - 6
+     - Its queue.
+   * - ``ti_enq_head_s3``
+     - buf
+     - 12
+     - Its first cell, the queue's old tail, which is released.
+   * - ``ti_enq_cells_s3``
+     - qm
+     - 8
+     - Its cells, 1 to 144.
+   * - ``ti_enq_bytes_s3``
+     - qm
+     - 14
+     - Its bytes, 1 to 9,216.
+   * - ``ti_cut_valid_s3``
+     - buf
+     - 1
+     - Pulse: a cut packet hands its chain to the walker. Raised only when
+       the packet wrote more than its first cell or holds a next cell.
+   * - ``ti_cut_first_s3``
+     - buf
+     - 12
+     - The chain's first cell (the packet's second cell).
+   * - ``ti_cut_last_s3``
+     - buf
+     - 12
+     - The chain's last cell, the packet's unwritten next cell, which is
+       released.
+   * - ``ti_cut_cells_s3``
+     - buf
+     - 8
+     - Cells in the chain, the last one included.
+   * - ``ti_cut_queue_s3``
+     - buf
+     - 6
+     - The packet's queue, the owner of the chain's cells.
+   * - ``ti_ev_take``, ``ti_ev_drop``
+     - regs
+     - 1 each
+     - Pulse: a packet was taken or dropped at its first beat.
+   * - ``ti_ev_class``
+     - regs
+     - 3
+     - The class of ``ti_ev_take`` or ``ti_ev_drop``.
+   * - ``ti_ev_cut``
+     - regs
+     - 1
+     - Pulse: a packet was cut, or an abort beat came with no packet open.
+   * - ``ti_ev_cut_cause``
+     - regs
+     - 3
+     - ``PAL_TM_CUT_*``.
+   * - ``ti_ev_reset_drop``
+     - regs
+     - 1
+     - Pulse: a context's discard after reset ended at its TLAST.
+
+Admission and accounting
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``ta_ans_valid_s2``
+     - in
+     - 1
+     - The answer to ``ti_adm_valid_s1`` of the cycle before. Exactly one
+       cycle after every request.
+   * - ``ta_ans_s2``
+     - in
+     - 2
+     - ``PAL_TM_ADM_TAKE``, ``_DROP`` (first beats only) or ``_CUT``. A
+       take charges one cell at the end of the cycle. The answer is
+       ``_CUT`` when ``tb_alloc_valid`` is low.
+   * - ``ta_xoff``
+     - pin ``xoff``, regs
+     - 8
+     - Per-class XOFF. Set at the end of the cycle whose take starts the
+       class's headroom, so it is on the pin in cycle 3 for a beat in
+       cycle 0.
+   * - ``ta_shared_used``
+     - regs
+     - 13
+     - Cells taken from the shared pool.
+   * - ``ta_class_cells``
+     - regs
+     - 8 x 13
+     - Cells charged to each class, over all ports.
+   * - ``ta_class_headroom``
+     - regs
+     - 8 x 13
+     - Headroom cells in use by each lossless class.
+
+Cell buffer
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``tb_alloc_valid``
+     - in, adm
+     - 1
+     - A free cell is offered. Low only when the buffer has no free cell.
+   * - ``tb_alloc_cell``
+     - in
+     - 12
+     - The offered cell, recomputed in every cycle. A take in a cycle
+       takes the value of that cycle.
+   * - ``tb_rd0_valid``, ``tb_rd1_valid``
+     - sch, qm, out
+     - 1 each
+     - A port read returns, exactly 2 cycles after its ``ts_rd*_valid``.
+       Walker reads do not appear here.
+   * - ``tb_rd0_data``, ``tb_rd1_data``
+     - out
+     - 512 each
+     - Cell data.
+   * - ``tb_rd0_side``, ``tb_rd1_side``
+     - sch, qm, out
+     - 19 each
+     - Side field.
+   * - ``tb_rd0_tag``, ``tb_rd1_tag``
+     - sch, qm, out
+     - 7 each
+     - The tag of the request.
+   * - ``tb_free0_valid``, ``tb_free1_valid``, ``tb_free2_valid``
+     - adm
+     - 1 each
+     - Pulse: a cell was freed into the bitmap. 0 and 1 are the two read
+       returns of the cycle (port or walker), 2 the walker's unwritten
+       last cell.
+   * - ``tb_free0_queue``, ``tb_free1_queue``, ``tb_free2_queue``
+     - adm
+     - 6 each
+     - The owner of the freed cell.
+   * - ``tb_walk_urgent``
+     - sch
+     - 1
+     - The walker holds 8 or more chains.
+   * - ``tb_free_cells``
+     - regs
+     - 13
+     - Free cells in the bitmaps.
+
+Queue manager
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``tq_ready``
+     - sch
+     - 64
+     - The queue holds at least one complete packet. An enqueue in cycle
+       n shows in cycle n + 1, a last read returned in cycle n clears it
+       in cycle n + 1.
+   * - ``tq_ready2``
+     - sch
+     - 64
+     - The queue holds at least two complete packets.
+   * - ``tq_head``
+     - sch
+     - 64 x 12
+     - Head cell of each queue. An EOP return in cycle n moves it to NEXT
+       in cycle n + 1.
+   * - ``tq_occ_cells``, ``tq_occ_pkts``, ``tq_occ_bytes``
+     - regs
+     - 13, 13, 19
+     - Cells, packets and bytes held by the queue ``tr_queue_sel`` of the
+       cycle before. Cells and bytes fall as each cell returns.
+
+When an enqueue and a packet's last read return meet on one queue in one
+cycle, both apply: the packet count does not change, the cells are added
+and one is taken away, and the head moves to NEXT.
+
+Scheduler and read engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``ts_rd0_valid``, ``ts_rd1_valid``
+     - buf, out
+     - 1 each
+     - A read request. The two banks differ from each other and from the
+       cycle's write bank. Data returns on ``tb_rd*`` of the same number
+       2 cycles later.
+   * - ``ts_rd0_cell``, ``ts_rd1_cell``
+     - buf
+     - 12 each
+     - The cell.
+   * - ``ts_rd0_tag``, ``ts_rd1_tag``
+     - buf, out
+     - 7 each
+     - The tag, WALK low.
+   * - ``ts_qcfg_rate``, ``ts_qcfg_burst``
+     - regs
+     - 16, 16
+     - Shaper settings of the queue ``tr_queue_sel`` of the cycle before.
+
+Port output
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``to_room``
+     - sch
+     - 8
+     - The port's FIFO has room for one more cell, counting its read in
+       flight. A grant in cycle n is counted from cycle n + 2, which is
+       safe because a port has one read in flight at most.
+   * - ``to_low``
+     - sch
+     - 8
+     - A packet is in progress on the port and fewer than 16 beats are
+       held.
+   * - ``to_choose``
+     - sch
+     - 8
+     - Fewer than 3 cells are held, so the port may choose its next
+       packet.
+   * - ``to_ev_last``
+     - regs
+     - 8
+     - Pulse: the port sent the last beat of a packet.
+   * - ``to_ev_bytes``
+     - regs
+     - 8 x 4
+     - Bytes in the beat the port sent in this cycle, 0 to 8.
+
+Registers
+~~~~~~~~~
+
+Every setting is a level from a register. Per-class fields are buses of 8
+entries, per-port fields of 8 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 58
+
+   * - Signal
+     - To
+     - Width
+     - Meaning and timing
+   * - ``tr_enable``
+     - adm
+     - 1
+     - CTRL.ENABLE. While low, every first beat is dropped.
+   * - ``tr_shared``
+     - adm
+     - 13
+     - SHARED.
+   * - ``tr_max_len``
+     - in
+     - 14
+     - MAX_LEN, latched by each context at a first beat.
+   * - ``tr_lossless``
+     - adm, in
+     - 8
+     - LOSSLESS mask.
+   * - ``tr_sp``
+     - sch
+     - 8
+     - SP mask.
+   * - ``tr_min``, ``tr_headroom``, ``tr_xon_delta``
+     - adm
+     - 8 x 13 each
+     - MIN, HEADROOM and XON_DELTA of each class.
+   * - ``tr_alpha``
+     - adm
+     - 8 x 4
+     - ALPHA code of each class.
+   * - ``tr_quantum``
+     - sch
+     - 8 x 16
+     - QUANTUM of each class.
+   * - ``tr_port_rate``, ``tr_port_burst``
+     - sch
+     - 8 x 16 each
+     - Port shaper settings.
+   * - ``tr_qcfg_wr``
+     - sch
+     - 1
+     - Pulse: write ``tr_qcfg_rate`` and ``tr_qcfg_burst`` into the shaper
+       settings of queue ``tr_queue_sel``.
+   * - ``tr_qcfg_rate``, ``tr_qcfg_burst``
+     - sch
+     - 16, 16
+     - The values to write.
+   * - ``tr_queue_sel``
+     - sch, qm
+     - 6
+     - QUEUE_SEL, the queue of the indirect window.
+
+Unit ports
+----------
+
+Each unit has ``clk`` and ``rst_n`` and the ports below, named as in the
+tables above and at the block's ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``pal_tm_in``
+     - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``,
+       ``s_axis_tlast``, ``s_axis_tid``, ``s_axis_tdest``,
+       ``s_axis_tuser``, ``ta_ans_valid_s2``, ``ta_ans_s2``,
+       ``tb_alloc_valid``, ``tb_alloc_cell``, ``tr_max_len``,
+       ``tr_lossless``
+     - ``s_axis_tready``, ``ti_adm_*_s1``, ``ti_alloc_take_s2``,
+       ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``, ``ti_wr_*_s3``,
+       ``ti_enq_*_s3``, ``ti_cut_*_s3``, ``ti_ev_*``
+   * - ``pal_tm_adm``
+     - ``ti_adm_*_s1``, ``tb_alloc_valid``, ``tb_free*_valid``,
+       ``tb_free*_queue``, ``tr_enable``, ``tr_shared``, ``tr_lossless``,
+       ``tr_min``, ``tr_alpha``, ``tr_headroom``, ``tr_xon_delta``
+     - ``xoff`` (from ``ta_xoff``), ``ta_ans_valid_s2``, ``ta_ans_s2``,
+       ``ta_xoff``, ``ta_shared_used``, ``ta_class_cells``,
+       ``ta_class_headroom``
+   * - ``pal_tm_buf``
+     - ``ti_alloc_take_s2``, ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``,
+       ``ti_wr_*_s3``, ``ti_enq_valid_s3``, ``ti_enq_head_s3``,
+       ``ti_cut_*_s3``, ``ts_rd*_valid``, ``ts_rd*_cell``,
+       ``ts_rd*_tag``
+     - ``tb_alloc_valid``, ``tb_alloc_cell``, ``tb_rd*_*``,
+       ``tb_free*_*``, ``tb_walk_urgent``, ``tb_free_cells``
+   * - ``pal_tm_qm``
+     - ``ti_enq_valid_s3``, ``ti_enq_queue_s3``, ``ti_enq_cells_s3``,
+       ``ti_enq_bytes_s3``, ``tb_rd*_valid``, ``tb_rd*_side``,
+       ``tb_rd*_tag``, ``tr_queue_sel``
+     - ``tq_ready``, ``tq_ready2``, ``tq_head``, ``tq_occ_cells``,
+       ``tq_occ_pkts``, ``tq_occ_bytes``
+   * - ``pal_tm_sch``
+     - ``pause``, ``tq_ready``, ``tq_ready2``, ``tq_head``,
+       ``tb_rd*_valid``, ``tb_rd*_side``, ``tb_rd*_tag``,
+       ``tb_walk_urgent``, ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``,
+       ``to_room``, ``to_low``, ``to_choose``, ``tr_sp``, ``tr_quantum``,
+       ``tr_port_rate``, ``tr_port_burst``, ``tr_qcfg_*``,
+       ``tr_queue_sel``
+     - ``ts_rd*_valid``, ``ts_rd*_cell``, ``ts_rd*_tag``,
+       ``ts_qcfg_rate``, ``ts_qcfg_burst``
+   * - ``pal_tm_out``
+     - ``m_axis_tready``, ``tb_rd*_valid``, ``tb_rd*_data``,
+       ``tb_rd*_side``, ``tb_rd*_tag``, ``ts_rd*_valid``, ``ts_rd*_tag``
+     - ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep``,
+       ``m_axis_tlast``, ``to_room``, ``to_low``, ``to_choose``,
+       ``to_ev_last``, ``to_ev_bytes``
+   * - ``pal_tm_regs``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``,
+       ``ti_ev_*``, ``to_ev_*``, ``ta_xoff``, ``ta_shared_used``,
+       ``ta_class_cells``, ``ta_class_headroom``, ``tb_free_cells``,
+       ``tq_occ_cells``, ``tq_occ_pkts``, ``tq_occ_bytes``,
+       ``ts_qcfg_rate``,
+       ``ts_qcfg_burst``
+     - ``prdata``, ``pready``, ``pslverr``, ``irq``, ``tr_*``
+
+Ingress
+-------
+
+The ingress keeps one context per class: open, discarding, queue, next
+cell, byte count, the packet's first and second cells, its cell count and
+its latched MAX_LEN. Beats of different classes interleave freely, and each
+beat reads and writes only its own class's context, in stages 1 and 2.
+Two beats of one class in consecutive cycles meet in the context, so stage
+1 takes the context as stage 2 leaves it.
+
+A beat is checked in stage 1 against its context: TKEEP all ones on a beat
+that is not last and contiguous from byte 0 on a last beat, the byte count
+against MAX_LEN, and an abort beat (TUSER and TLAST high). A beat that
+fails is cut by the ingress and does not ask admission. A beat that
+admission cuts or drops writes nothing and takes no cell.
+
+Admission
+---------
+
+Admission answers each request in the next cycle from registered counts.
+The dynamic threshold is the free shared pool shifted by the class's ALPHA
+code, and the shifted value is registered, so the threshold used in cycle
+n comes from the pool of cycle n - 2 at most (``PAL_TM_THRESH_AGE``). Each
+take, and each free, updates the counts at the end of its cycle, and every
+answer sees every earlier take. Up to three frees and one take can meet on
+one class in one cycle, and all of them apply.
+
+XOFF for a class is set at the end of the cycle whose take first uses its
+headroom and goes to the pin from that register. The block's own delay is
+therefore 3 cycles from the crossing beat on ``s_axis`` to XOFF on the
+pin.
+
+Reset
+-----
+
+A reset empties the block. Every context leaves reset discarding, and
+discards its class's beats through the next TLAST, so a packet that the
+source held through the reset is never taken as a new one. The tail table,
+heads, bitmaps and reserved counts return to their reset state (tails and
+heads at cells 0 to 63). The port FIFOs are emptied, so a frame in
+progress ends without its last beat, and the MACs' transmit paths must be
+reset with the block. ``s_axis_tready`` and every ``m_axis_tvalid`` are low
+in reset.
