@@ -49,6 +49,21 @@ BLOCKS = {
         },
         "file_tests": {},
     },
+    "tm": {
+        "table": "dv/tm/mutants.tsv",
+        "rtl": "rtl/tm",
+        "include": ["rtl/tm/include", "rtl/common"],
+        "units": {
+            "in": "tmunit-in",
+            "adm": "tmunit-adm",
+            "buf": "tmunit-buf",
+            "qm": "tmunit-qm",
+            "sch": "tmunit-sch",
+            "out": "tmunit-out",
+            "regs": "tmtop-regs",
+        },
+        "file_tests": {},
+    },
 }
 
 # Fault operators, tried in this order on a drawn line
