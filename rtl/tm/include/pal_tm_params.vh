@@ -85,7 +85,7 @@ localparam PAL_TM_DEFICIT_W = 20;
 localparam PAL_TM_RATE_W = 16;
 localparam PAL_TM_RATE_FRAC_W = 4;
 localparam PAL_TM_BURST_W = 16;
-localparam PAL_TM_TOKEN_W = 20;
+localparam PAL_TM_TOKEN_W = 22;
 localparam PAL_TM_TICK = 64;
 localparam PAL_TM_TICK_W = 6;
 
