@@ -24,3 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/lnk/pal_fl_lnk.v" -match "*fd_rx_s
 // The flit link's state leaves link control for the top's bound checker and
 // the testbench; the other units need only fk_active.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/top/pal_flink.v" -match "*fk_state*"
+
+// Walker reads never leave the buffer, so the queue manager sees only port
+// reads and never reads the WALK bit of their tags.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/qm/pal_tm_qm.v" -match "*tb_rd*_tag*"

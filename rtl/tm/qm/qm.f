@@ -1,0 +1,1 @@
+rtl/tm/qm/pal_tm_qm.v
