@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/top/pal_flink.v" -match "*fk_state
 // Walker reads never leave the buffer, so the queue manager sees only port
 // reads and never reads the WALK bit of their tags.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/qm/pal_tm_qm.v" -match "*tb_rd*_tag*"
+
+// A cut cannot wait, so the walker never reads its chain FIFO's ready. The
+// walker's bound checker asserts that the FIFO never overflows.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/buf/pal_tm_buf_walk.v" -match "*chain_ready*"

@@ -1,2 +1,3 @@
 dv/models/fakeram7_256x256.v
 dv/models/fakeregfile_128x64.v
+dv/models/fakeram7_256x32.v

@@ -17,9 +17,23 @@ module pal_ram_sp #(
   localparam MACRO_DEPTH = 256;
   localparam MACRO_WIDTH = 256;
   localparam MACRO_ADDR_W = 8;
+  localparam NARROW_WIDTH = 32;
 
   generate
-    if (DEPTH * WIDTH > MACRO_LIMIT) begin : g_macro
+    if (DEPTH * WIDTH > MACRO_LIMIT && DEPTH == MACRO_DEPTH && WIDTH <= NARROW_WIDTH) begin : g_narrow
+      wire [NARROW_WIDTH-1:0] macro_rdata;
+
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr[MACRO_ADDR_W-1:0]),
+          .wd_in  ({{(NARROW_WIDTH - WIDTH) {1'b0}}, wdata}),
+          .rd_out (macro_rdata)
+      );
+
+      always @(*) rdata = macro_rdata[WIDTH-1:0];
+    end else if (DEPTH * WIDTH > MACRO_LIMIT) begin : g_macro
       localparam ROWS = DEPTH / MACRO_DEPTH;
       localparam COLS = WIDTH / MACRO_WIDTH;
       localparam HI_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;

@@ -1,9 +1,10 @@
 // Cell store bank free map
 
 module pal_cell_bitmap #(
-    parameter ROWS  = 256,
+    parameter ROWS = 256,
     parameter ROW_W = 8,
-    parameter FREES = 5
+    parameter FREES = 5,
+    parameter USED_ROWS = 0
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -14,6 +15,11 @@ module pal_cell_bitmap #(
     output reg                    cand_valid,
     output reg  [      ROW_W-1:0] cand_row
 );
+
+  // Rows below USED_ROWS leave reset in use
+  localparam [ROWS-1:0] RESET_MAP = {ROWS{1'b1}} << USED_ROWS;
+  localparam integer USED_ROWS_INT = USED_ROWS;
+  localparam [ROW_W-1:0] RESET_ROW = USED_ROWS_INT[ROW_W-1:0];
 
   reg     [       ROWS-1:0] free_map;
   reg     [      FREES-1:0] free_valid_s1;
@@ -79,13 +85,13 @@ module pal_cell_bitmap #(
   // Update the map and the next candidate
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_map   <= {ROWS{1'b1}};
+      free_map   <= RESET_MAP;
       cand_valid <= 1'b1;
-      cand_row   <= {ROW_W{1'b0}};
+      cand_row   <= RESET_ROW;
     end else if (clear) begin
-      free_map   <= {ROWS{1'b1}};
+      free_map   <= RESET_MAP;
       cand_valid <= 1'b1;
-      cand_row   <= {ROW_W{1'b0}};
+      cand_row   <= RESET_ROW;
     end else if (alloc) begin
       free_map   <= map_take;
       cand_valid <= take_found;
