@@ -32,3 +32,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/qm/pal_tm_qm.v" -match "*tb_rd*_tag*"
 // A cut cannot wait, so the walker never reads its chain FIFO's ready. The
 // walker's bound checker asserts that the FIFO never overflows.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/buf/pal_tm_buf_walk.v" -match "*chain_ready*"
+
+// The dynamic threshold rounds down, so admission drops the six bits of the
+// scaled free pool below ALPHA = 1.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/adm/pal_tm_adm.v" -match "*scaled*"
