@@ -1,0 +1,1 @@
+rtl/tm/in/pal_tm_in.v
