@@ -36,3 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/buf/pal_tm_buf_walk.v" -match "*chain
 // The dynamic threshold rounds down, so admission drops the six bits of the
 // scaled free pool below ALPHA = 1.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/adm/pal_tm_adm.v" -match "*scaled*"
+
+// The scheduler needs only the port of a returned read, because the port
+// knows which class it is reading and walker reads never reach it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/sch/pal_tm_sch.v" -match "*tb_rd*_tag*"

@@ -1,0 +1,345 @@
+// Traffic manager scheduler and read engine
+
+module pal_tm_sch (
+    clk,
+    rst_n,
+    pause,
+    tq_ready,
+    tq_ready2,
+    tq_head,
+    tb_rd0_valid,
+    tb_rd0_side,
+    tb_rd0_tag,
+    tb_rd1_valid,
+    tb_rd1_side,
+    tb_rd1_tag,
+    tb_walk_urgent,
+    ti_wr_bank_valid_s2,
+    ti_wr_bank_s2,
+    to_room,
+    to_low,
+    to_choose,
+    tr_sp,
+    tr_quantum,
+    tr_port_rate,
+    tr_port_burst,
+    tr_qcfg_wr,
+    tr_qcfg_rate,
+    tr_qcfg_burst,
+    tr_queue_sel,
+    ts_rd0_valid,
+    ts_rd0_cell,
+    ts_rd0_tag,
+    ts_rd1_valid,
+    ts_rd1_cell,
+    ts_rd1_tag,
+    ts_qcfg_rate,
+    ts_qcfg_burst
+);
+
+  `include "pal_tm_params.vh"
+  `include "pal_tm_cell.vh"
+
+  localparam PORTS = PAL_TM_PORTS;
+  localparam PORT_W = PAL_TM_PORT_W;
+  localparam CLASSES = PAL_TM_CLASSES;
+  localparam CLASS_W = PAL_TM_CLASS_W;
+  localparam QUEUES = PAL_TM_QUEUES;
+  localparam QUEUE_W = PAL_TM_QUEUE_W;
+  localparam CELL_W = PAL_TM_CELL_W;
+  localparam BANK_W = PAL_TM_BANK_W;
+  localparam SIDE_W = PAL_TM_SIDE_W;
+  localparam TAG_W = PAL_TM_TAG_W;
+  localparam RATE_W = PAL_TM_RATE_W;
+  localparam BURST_W = PAL_TM_BURST_W;
+  localparam QUANTUM_W = PAL_TM_QUANTUM_W;
+  localparam TICK_W = PAL_TM_TICK_W;
+  localparam BYTES_W = PAL_TM_SIDE_BYTES_W + 1;
+
+  localparam [BYTES_W-1:0] FULL_CELL = PAL_TM_BEAT_BYTES;
+  localparam [BYTES_W-1:0] BYTES_ONE = 1;
+  localparam [TICK_W-1:0] TICK_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PAL_TM_PAUSE_W-1:0] pause;
+
+  // Queue manager
+  input wire [QUEUES-1:0] tq_ready;
+  input wire [QUEUES-1:0] tq_ready2;
+  input wire [QUEUES*CELL_W-1:0] tq_head;
+
+  // Buffer
+  input wire tb_rd0_valid;
+  input wire [SIDE_W-1:0] tb_rd0_side;
+  input wire [TAG_W-1:0] tb_rd0_tag;
+  input wire tb_rd1_valid;
+  input wire [SIDE_W-1:0] tb_rd1_side;
+  input wire [TAG_W-1:0] tb_rd1_tag;
+  input wire tb_walk_urgent;
+
+  // Bank written in the next cycle
+  input wire ti_wr_bank_valid_s2;
+  input wire [BANK_W-1:0] ti_wr_bank_s2;
+
+  // Port output
+  input wire [PORTS-1:0] to_room;
+  input wire [PORTS-1:0] to_low;
+  input wire [PORTS-1:0] to_choose;
+
+  // Settings
+  input wire [CLASSES-1:0] tr_sp;
+  input wire [CLASSES*QUANTUM_W-1:0] tr_quantum;
+  input wire [PORTS*RATE_W-1:0] tr_port_rate;
+  input wire [PORTS*BURST_W-1:0] tr_port_burst;
+  input wire tr_qcfg_wr;
+  input wire [RATE_W-1:0] tr_qcfg_rate;
+  input wire [BURST_W-1:0] tr_qcfg_burst;
+  input wire [QUEUE_W-1:0] tr_queue_sel;
+
+  // Reads
+  output reg ts_rd0_valid;
+  output reg [CELL_W-1:0] ts_rd0_cell;
+  output reg [TAG_W-1:0] ts_rd0_tag;
+  output reg ts_rd1_valid;
+  output reg [CELL_W-1:0] ts_rd1_cell;
+  output reg [TAG_W-1:0] ts_rd1_tag;
+
+  // Queue shaper settings of the selected queue
+  output reg [RATE_W-1:0] ts_qcfg_rate;
+  output reg [BURST_W-1:0] ts_qcfg_burst;
+
+  // Register pause, sampled from here on
+  reg [PAL_TM_PAUSE_W-1:0] pause_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pause_q <= {PAL_TM_PAUSE_W{1'b0}};
+    else pause_q <= pause;
+  end
+
+  // Shaper refill interval
+  reg [TICK_W-1:0] tick_count;
+  wire tick;
+  assign tick = (tick_count == {TICK_W{1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tick_count <= {TICK_W{1'b0}};
+    else tick_count <= tick_count + TICK_ONE;
+  end
+
+  // Queue shaper settings, written through the indirect window
+  reg [RATE_W-1:0] queue_rate[0:QUEUES-1];
+  reg [BURST_W-1:0] queue_burst[0:QUEUES-1];
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        queue_rate[q]  <= {RATE_W{1'b0}};
+        queue_burst[q] <= {BURST_W{1'b0}};
+      end
+    end else if (tr_qcfg_wr) begin
+      queue_rate[tr_queue_sel]  <= tr_qcfg_rate;
+      queue_burst[tr_queue_sel] <= tr_qcfg_burst;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_qcfg_rate  <= {RATE_W{1'b0}};
+      ts_qcfg_burst <= {BURST_W{1'b0}};
+    end else begin
+      ts_qcfg_rate  <= queue_rate[tr_queue_sel];
+      ts_qcfg_burst <= queue_burst[tr_queue_sel];
+    end
+  end
+
+  // Returns by port
+  wire [ PORT_W-1:0] rd0_port;
+  wire [ PORT_W-1:0] rd1_port;
+  wire [BYTES_W-1:0] rd0_bytes;
+  wire [BYTES_W-1:0] rd1_bytes;
+
+  assign rd0_port = tb_rd0_tag[PAL_TM_TAG_QUEUE_LSB+PAL_TM_QUEUE_PORT_LSB+:PORT_W];
+  assign rd1_port = tb_rd1_tag[PAL_TM_TAG_QUEUE_LSB+PAL_TM_QUEUE_PORT_LSB+:PORT_W];
+  assign rd0_bytes = tb_rd0_side[PAL_TM_SIDE_EOP_BIT]
+      ? {1'b0, tb_rd0_side[PAL_TM_SIDE_BYTES_LSB+:PAL_TM_SIDE_BYTES_W]} + BYTES_ONE : FULL_CELL;
+  assign rd1_bytes = tb_rd1_side[PAL_TM_SIDE_EOP_BIT]
+      ? {1'b0, tb_rd1_side[PAL_TM_SIDE_BYTES_LSB+:PAL_TM_SIDE_BYTES_W]} + BYTES_ONE : FULL_CELL;
+
+  // Ports
+  wire [PORTS-1:0] want;
+  wire [PORTS*CELL_W-1:0] want_cell;
+  wire [PORTS*CLASS_W-1:0] cur_class;
+  wire [PORTS-1:0] grant0;
+  wire [PORTS-1:0] grant1;
+  wire [PORTS-1:0] port_tokens;
+  wire [QUEUES-1:0] queue_tokens;
+  wire [PORTS-1:0] ret_valid;
+  wire [PORTS-1:0] ret_eop;
+  wire [PORTS*CELL_W-1:0] ret_next;
+  wire [PORTS*BYTES_W-1:0] ret_bytes;
+
+  genvar p;
+  genvar c;
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_port
+      wire hit0;
+      wire hit1;
+
+      // A port has one read in flight, so at most one return is its own
+      assign hit0 = tb_rd0_valid && (rd0_port == p[PORT_W-1:0]);
+      assign hit1 = tb_rd1_valid && (rd1_port == p[PORT_W-1:0]);
+      assign ret_valid[p] = hit0 || hit1;
+      assign ret_eop[p] = hit1 ? tb_rd1_side[PAL_TM_SIDE_EOP_BIT] : tb_rd0_side[PAL_TM_SIDE_EOP_BIT];
+      assign ret_next[p*CELL_W+:CELL_W] = hit1 ? tb_rd1_side[PAL_TM_SIDE_NEXT_LSB+:PAL_TM_SIDE_NEXT_W]
+          : tb_rd0_side[PAL_TM_SIDE_NEXT_LSB+:PAL_TM_SIDE_NEXT_W];
+      assign ret_bytes[p*BYTES_W+:BYTES_W] = hit1 ? rd1_bytes : rd0_bytes;
+
+      pal_tm_sch_port u_port (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .ready       (tq_ready[p*CLASSES+:CLASSES]),
+          .ready2      (tq_ready2[p*CLASSES+:CLASSES]),
+          .pause       (pause_q[p*CLASSES+:CLASSES]),
+          .queue_tokens(queue_tokens[p*CLASSES+:CLASSES]),
+          .port_tokens (port_tokens[p]),
+          .sp          (tr_sp),
+          .quantum     (tr_quantum),
+          .choose_ok   (to_choose[p]),
+          .room        (to_room[p]),
+          .heads       (tq_head[p*CLASSES*CELL_W+:CLASSES*CELL_W]),
+          .ret_valid   (ret_valid[p]),
+          .ret_eop     (ret_eop[p]),
+          .ret_next    (ret_next[p*CELL_W+:CELL_W]),
+          .ret_bytes   (ret_bytes[p*BYTES_W+:BYTES_W]),
+          .grant       (grant0[p] || grant1[p]),
+          .want        (want[p]),
+          .want_cell   (want_cell[p*CELL_W+:CELL_W]),
+          .cur_class   (cur_class[p*CLASS_W+:CLASS_W])
+      );
+
+      pal_tm_sch_bucket u_port_bucket (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .tick        (tick),
+          .rate        (tr_port_rate[p*RATE_W+:RATE_W]),
+          .burst       (tr_port_burst[p*BURST_W+:BURST_W]),
+          .charge      (ret_valid[p]),
+          .charge_bytes(ret_bytes[p*BYTES_W+:BYTES_W]),
+          .has_tokens  (port_tokens[p])
+      );
+
+      for (c = 0; c < CLASSES; c = c + 1) begin : g_queue
+        pal_tm_sch_bucket u_queue_bucket (
+            .clk         (clk),
+            .rst_n       (rst_n),
+            .tick        (tick),
+            .rate        (queue_rate[p*CLASSES+c]),
+            .burst       (queue_burst[p*CLASSES+c]),
+            .charge      (ret_valid[p] && (cur_class[p*CLASS_W+:CLASS_W] == c[CLASS_W-1:0])),
+            .charge_bytes(ret_bytes[p*BYTES_W+:BYTES_W]),
+            .has_tokens  (queue_tokens[p*CLASSES+c])
+        );
+      end
+    end
+  endgenerate
+
+  // Read engine: two reads to banks other than each other's and the write's
+  wire [PORTS-1:0] bank_ok;
+  wire [PORTS*BANK_W-1:0] want_bank;
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_bank
+      assign want_bank[p*BANK_W+:BANK_W] = want_cell[p*CELL_W+PAL_TM_CELL_BANK_LSB+:BANK_W];
+      assign bank_ok[p] = !(ti_wr_bank_valid_s2 && (want_bank[p*BANK_W+:BANK_W] == ti_wr_bank_s2));
+    end
+  endgenerate
+
+  reg [PORT_W-1:0] last_port;
+  wire [PORTS-1:0] able;
+  wire [PORTS-1:0] first_pick;
+  wire [PORTS-1:0] second_able;
+  wire [PORTS-1:0] second_pick;
+  wire [BANK_W-1:0] first_bank;
+  wire [PORT_W-1:0] first_port;
+  wire [PORT_W-1:0] second_port;
+  wire first_found;
+  wire second_found;
+
+  // Round-robin pick after the last granted port, low ports first
+  function [PORTS-1:0] rr_pick;
+    input [PORTS-1:0] req;
+    input [PORTS-1:0] low;
+    input [PORT_W-1:0] last;
+    reg [PORTS-1:0] above;
+    reg [PORTS-1:0] pool;
+    reg [PORTS-1:0] pool_above;
+    begin
+      above = ~(({{(PORTS - 1) {1'b0}}, 1'b1} << last << 1) -{{(PORTS - 1) {1'b0}}, 1'b1});
+      pool = (|(req & low)) ? (req & low) : req;
+      pool_above = pool & above;
+      if (|pool_above) rr_pick = pool_above & (~pool_above + {{(PORTS - 1) {1'b0}}, 1'b1});
+      else rr_pick = pool & (~pool + {{(PORTS - 1) {1'b0}}, 1'b1});
+    end
+  endfunction
+
+  assign able = want & bank_ok;
+  assign first_pick = rr_pick(able, to_low, last_port);
+
+  pal_ffs #(
+      .N(PORTS),
+      .W(PORT_W)
+  ) u_first (
+      .in   (first_pick),
+      .found(first_found),
+      .index(first_port)
+  );
+
+  assign first_bank = want_bank[first_port*BANK_W+:BANK_W];
+
+  generate
+    for (p = 0; p < PORTS; p = p + 1) begin : g_second
+      assign second_able[p] = able[p] && !first_pick[p] && (want_bank[p*BANK_W+:BANK_W] != first_bank)
+          && (!tb_walk_urgent || to_low[p]);
+    end
+  endgenerate
+
+  assign second_pick = rr_pick(second_able, to_low, last_port);
+
+  pal_ffs #(
+      .N(PORTS),
+      .W(PORT_W)
+  ) u_second (
+      .in   (second_pick),
+      .found(second_found),
+      .index(second_port)
+  );
+
+  assign grant0 = first_pick;
+  assign grant1 = second_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_port <= {PORT_W{1'b1}};
+    else if (first_found) last_port <= first_port;
+  end
+
+  // Register the granted reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_rd0_valid <= 1'b0;
+      ts_rd1_valid <= 1'b0;
+    end else begin
+      ts_rd0_valid <= first_found;
+      ts_rd1_valid <= second_found;
+    end
+  end
+
+  always @(posedge clk) begin
+    ts_rd0_cell <= want_cell[first_port*CELL_W+:CELL_W];
+    ts_rd0_tag  <= {1'b0, first_port, cur_class[first_port*CLASS_W+:CLASS_W]};
+    ts_rd1_cell <= want_cell[second_port*CELL_W+:CELL_W];
+    ts_rd1_tag  <= {1'b0, second_port, cur_class[second_port*CLASS_W+:CLASS_W]};
+  end
+
+endmodule

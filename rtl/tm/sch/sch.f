@@ -1,0 +1,3 @@
+rtl/tm/sch/pal_tm_sch_bucket.v
+rtl/tm/sch/pal_tm_sch_port.v
+rtl/tm/sch/pal_tm_sch.v
