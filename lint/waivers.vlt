@@ -40,3 +40,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/adm/pal_tm_adm.v" -match "*scaled*"
 // The scheduler needs only the port of a returned read, because the port
 // knows which class it is reading and walker reads never reach it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/sch/pal_tm_sch.v" -match "*tb_rd*_tag*"
+
+// The port outputs route reads by the port field of the tag alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/out/pal_tm_out.v" -match "*_tag*"
