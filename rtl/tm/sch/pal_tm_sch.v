@@ -39,6 +39,7 @@ module pal_tm_sch (
 
   `include "pal_tm_params.vh"
   `include "pal_tm_cell.vh"
+  `include "pal_tm_regs.vh"
 
   localparam PORTS = PAL_TM_PORTS;
   localparam PORT_W = PAL_TM_PORT_W;
@@ -135,8 +136,8 @@ module pal_tm_sch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (q = 0; q < QUEUES; q = q + 1) begin
-        queue_rate[q]  <= {RATE_W{1'b0}};
-        queue_burst[q] <= {BURST_W{1'b0}};
+        queue_rate[q]  <= PAL_TM_RST_RATE;
+        queue_burst[q] <= PAL_TM_RST_BURST;
       end
     end else if (tr_qcfg_wr) begin
       queue_rate[tr_queue_sel]  <= tr_qcfg_rate;
@@ -146,8 +147,8 @@ module pal_tm_sch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ts_qcfg_rate  <= {RATE_W{1'b0}};
-      ts_qcfg_burst <= {BURST_W{1'b0}};
+      ts_qcfg_rate  <= PAL_TM_RST_RATE;
+      ts_qcfg_burst <= PAL_TM_RST_BURST;
     end else begin
       ts_qcfg_rate  <= queue_rate[tr_queue_sel];
       ts_qcfg_burst <= queue_burst[tr_queue_sel];

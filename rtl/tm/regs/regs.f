@@ -1,0 +1,1 @@
+rtl/tm/regs/pal_tm_regs.v
