@@ -70,7 +70,6 @@ module pal_tm_sch_port (
 
   // Packet being read
   reg busy;
-  reg first_read;
   reg need;
   reg [CELL_W-1:0] next_cell;
 
@@ -173,31 +172,34 @@ module pal_tm_sch_port (
   assign last_return = ret_valid && ret_eop;
   assign commit = prop_valid && choose_ok && (!busy || last_return);
 
+  // First cell of a committed packet: the returned NEXT when the port stays
+  // on its queue, because the queue's head moves only at the end of this cycle
+  wire [CELL_W-1:0] commit_cell;
+  assign commit_cell = (last_return && (prop_class == cur_class)) ? ret_next
+      : heads[prop_class*CELL_W+:CELL_W];
+
   // Read of the next cell, from the return of this cycle where there is one
   wire more;
   assign more = ret_valid && !ret_eop;
-  assign want = busy && (need || more) && room;
-  assign want_cell = more ? ret_next : (first_read ? heads[cur_class*CELL_W+:CELL_W] : next_cell);
+  assign want = room && (commit || (busy && !last_return && (need || more)));
+  assign want_cell = commit ? commit_cell : (more ? ret_next : next_cell);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= 1'b0;
-      first_read <= 1'b0;
       need <= 1'b0;
       cur_class <= {CLASS_W{1'b0}};
       pointer <= {CLASS_W{1'b0}};
     end else begin
       if (commit) begin
         busy <= 1'b1;
-        first_read <= 1'b1;
-        need <= 1'b1;
+        need <= !grant;
         cur_class <= prop_class;
         if (prop_dwrr) pointer <= prop_class;
       end else if (last_return) begin
         busy <= 1'b0;
         need <= 1'b0;
       end else if (grant) begin
-        first_read <= 1'b0;
         need <= 1'b0;
       end else if (more) begin
         need <= 1'b1;
@@ -206,7 +208,8 @@ module pal_tm_sch_port (
   end
 
   always @(posedge clk) begin
-    if (more) next_cell <= ret_next;
+    if (commit) next_cell <= commit_cell;
+    else if (more) next_cell <= ret_next;
   end
 
   // Charge bytes read, refill, and clear a positive deficit of an empty class at a commit
