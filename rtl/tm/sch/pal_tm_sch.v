@@ -171,6 +171,7 @@ module pal_tm_sch (
   // Ports
   wire [PORTS-1:0] want;
   wire [PORTS*CELL_W-1:0] want_cell;
+  wire [PORTS*CLASS_W-1:0] want_class;
   wire [PORTS*CLASS_W-1:0] cur_class;
   wire [PORTS-1:0] grant0;
   wire [PORTS-1:0] grant1;
@@ -217,6 +218,7 @@ module pal_tm_sch (
           .grant       (grant0[p] || grant1[p]),
           .want        (want[p]),
           .want_cell   (want_cell[p*CELL_W+:CELL_W]),
+          .want_class  (want_class[p*CLASS_W+:CLASS_W]),
           .cur_class   (cur_class[p*CLASS_W+:CLASS_W])
       );
 
@@ -338,9 +340,9 @@ module pal_tm_sch (
 
   always @(posedge clk) begin
     ts_rd0_cell <= want_cell[first_port*CELL_W+:CELL_W];
-    ts_rd0_tag  <= {1'b0, first_port, cur_class[first_port*CLASS_W+:CLASS_W]};
+    ts_rd0_tag  <= {1'b0, first_port, want_class[first_port*CLASS_W+:CLASS_W]};
     ts_rd1_cell <= want_cell[second_port*CELL_W+:CELL_W];
-    ts_rd1_tag  <= {1'b0, second_port, cur_class[second_port*CLASS_W+:CLASS_W]};
+    ts_rd1_tag  <= {1'b0, second_port, want_class[second_port*CLASS_W+:CLASS_W]};
   end
 
 endmodule

@@ -20,6 +20,7 @@ module pal_tm_sch_port (
     grant,
     want,
     want_cell,
+    want_class,
     cur_class
 );
 
@@ -66,6 +67,7 @@ module pal_tm_sch_port (
   input wire grant;
   output wire want;
   output wire [CELL_W-1:0] want_cell;
+  output wire [CLASS_W-1:0] want_class;
   output reg [CLASS_W-1:0] cur_class;
 
   // Packet being read
@@ -183,6 +185,7 @@ module pal_tm_sch_port (
   assign more = ret_valid && !ret_eop;
   assign want = room && (commit || (busy && !last_return && (need || more)));
   assign want_cell = commit ? commit_cell : (more ? ret_next : next_cell);
+  assign want_class = commit ? prop_class : cur_class;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
