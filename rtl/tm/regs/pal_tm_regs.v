@@ -132,6 +132,7 @@ module pal_tm_regs (
   wire setup;
   wire access;
   wire wr;
+  wire write;
   wire [INDEX_W-1:0] index;
   wire [ADDR_W-1:0] base;
   wire aligned;
@@ -140,6 +141,9 @@ module pal_tm_regs (
   assign setup = psel && !penable;
   assign access = psel && penable && pready;
   assign wr = access && pwrite && !pslverr_now;
+
+  // Counters clear on any write to their own address, which implies a hit
+  assign write = access && pwrite;
   assign index = paddr[2+:INDEX_W];
   assign base = {paddr[ADDR_W-1:2+INDEX_W], {(2 + INDEX_W) {1'b0}}};
   assign aligned = (paddr[1:0] == 2'b00);
@@ -331,7 +335,7 @@ module pal_tm_regs (
       wire selected;
       wire take_inc;
       wire drop_inc;
-      assign selected = wr && (index == g[INDEX_W-1:0]);
+      assign selected = write && (index == g[INDEX_W-1:0]);
       assign take_inc = ti_ev_take && (ti_ev_class == g[CLASS_W-1:0]);
       assign drop_inc = ti_ev_drop && (ti_ev_class == g[CLASS_W-1:0]);
 
@@ -340,27 +344,27 @@ module pal_tm_regs (
           taken[g]   <= {CNT32_W{1'b0}};
           dropped[g] <= {CNT32_W{1'b0}};
         end else begin
-          taken[g] <= ((selected && hit_taken) ? {CNT32_W{1'b0}} : taken[g])
-              + {{(CNT32_W - 1) {1'b0}}, take_inc};
-          dropped[g] <= ((selected && hit_dropped) ? {CNT32_W{1'b0}} : dropped[g])
-              + {{(CNT32_W - 1) {1'b0}}, drop_inc};
+          taken[g] <= (selected && hit_taken) ? {{(CNT32_W - 1) {1'b0}}, take_inc}
+              : taken[g] + {{(CNT32_W - 1) {1'b0}}, take_inc};
+          dropped[g] <= (selected && hit_dropped) ? {{(CNT32_W - 1) {1'b0}}, drop_inc}
+              : dropped[g] + {{(CNT32_W - 1) {1'b0}}, drop_inc};
         end
       end
     end
 
     for (g = 0; g < PORTS; g = g + 1) begin : g_port_cnt
       wire selected;
-      assign selected = wr && (index == g[INDEX_W-1:0]);
+      assign selected = write && (index == g[INDEX_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sent_pkts[g]  <= {CNT32_W{1'b0}};
           sent_bytes[g] <= {CNT32_W{1'b0}};
         end else begin
-          sent_pkts[g] <= ((selected && hit_sent_pkts) ? {CNT32_W{1'b0}} : sent_pkts[g])
-              + {{(CNT32_W - 1) {1'b0}}, to_ev_last[g]};
-          sent_bytes[g] <= ((selected && hit_sent_bytes) ? {CNT32_W{1'b0}} : sent_bytes[g])
-              + {{(CNT32_W - 4) {1'b0}}, to_ev_bytes[g*4+:4]};
+          sent_pkts[g] <= (selected && hit_sent_pkts) ? {{(CNT32_W - 1) {1'b0}}, to_ev_last[g]}
+              : sent_pkts[g] + {{(CNT32_W - 1) {1'b0}}, to_ev_last[g]};
+          sent_bytes[g] <= (selected && hit_sent_bytes) ? {{(CNT32_W - 4) {1'b0}}, to_ev_bytes[g*4+:4]}
+              : sent_bytes[g] + {{(CNT32_W - 4) {1'b0}}, to_ev_bytes[g*4+:4]};
         end
       end
     end
@@ -368,7 +372,7 @@ module pal_tm_regs (
     for (g = 0; g < CUTS; g = g + 1) begin : g_cut_cnt
       wire selected;
       wire inc;
-      assign selected = wr && hit_cuts && (index == g[INDEX_W-1:0]);
+      assign selected = write && hit_cuts && (index == g[INDEX_W-1:0]);
       if (g == PAL_TM_CNT_RESET_DROP) begin : g_reset_drop
         assign inc = ti_ev_reset_drop;
       end else begin : g_cause
@@ -377,7 +381,8 @@ module pal_tm_regs (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) cuts[g] <= {CNT32_W{1'b0}};
-        else cuts[g] <= (selected ? {CNT32_W{1'b0}} : cuts[g]) + {{(CNT32_W - 1) {1'b0}}, inc};
+        else if (selected) cuts[g] <= {{(CNT32_W - 1) {1'b0}}, inc};
+        else cuts[g] <= cuts[g] + {{(CNT32_W - 1) {1'b0}}, inc};
       end
     end
   endgenerate

@@ -120,12 +120,16 @@ module pal_tm_sch (
 
   // Shaper refill interval
   reg [TICK_W-1:0] tick_count;
-  wire tick;
-  assign tick = (tick_count == {TICK_W{1'b1}});
+  reg tick;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tick_count <= {TICK_W{1'b0}};
-    else tick_count <= tick_count + TICK_ONE;
+    if (!rst_n) begin
+      tick_count <= {TICK_W{1'b0}};
+      tick <= 1'b0;
+    end else begin
+      tick_count <= tick_count + TICK_ONE;
+      tick <= (tick_count == {TICK_W{1'b1}});
+    end
   end
 
   // Queue shaper settings, written through the indirect window
@@ -264,7 +268,6 @@ module pal_tm_sch (
   wire [PORTS-1:0] first_pick;
   wire [PORTS-1:0] second_able;
   wire [PORTS-1:0] second_pick;
-  wire [BANK_W-1:0] first_bank;
   wire [PORT_W-1:0] first_port;
   wire [PORT_W-1:0] second_port;
   wire first_found;
@@ -299,11 +302,16 @@ module pal_tm_sch (
       .index(first_port)
   );
 
-  assign first_bank = want_bank[first_port*BANK_W+:BANK_W];
-
+  // Compare every pair of banks ahead of the first pick, so that the second
+  // pick waits only on the one-hot first pick
   generate
     for (p = 0; p < PORTS; p = p + 1) begin : g_second
-      assign second_able[p] = able[p] && !first_pick[p] && (want_bank[p*BANK_W+:BANK_W] != first_bank)
+      wire [PORTS-1:0] same_bank;
+      genvar o;
+      for (o = 0; o < PORTS; o = o + 1) begin : g_pair
+        assign same_bank[o] = (want_bank[p*BANK_W+:BANK_W] == want_bank[o*BANK_W+:BANK_W]);
+      end
+      assign second_able[p] = able[p] && !first_pick[p] && !(|(first_pick & same_bank))
           && (!tb_walk_urgent || to_low[p]);
     end
   endgenerate
@@ -322,6 +330,26 @@ module pal_tm_sch (
   assign grant0 = first_pick;
   assign grant1 = second_pick;
 
+  // Select each granted port's cell and class by its one-hot pick
+  reg [CELL_W-1:0] first_cell;
+  reg [CELL_W-1:0] second_cell;
+  reg [CLASS_W-1:0] first_class;
+  reg [CLASS_W-1:0] second_class;
+  integer m;
+
+  always @(*) begin
+    first_cell   = {CELL_W{1'b0}};
+    second_cell  = {CELL_W{1'b0}};
+    first_class  = {CLASS_W{1'b0}};
+    second_class = {CLASS_W{1'b0}};
+    for (m = 0; m < PORTS; m = m + 1) begin
+      first_cell   = first_cell | (want_cell[m*CELL_W+:CELL_W] & {CELL_W{first_pick[m]}});
+      second_cell  = second_cell | (want_cell[m*CELL_W+:CELL_W] & {CELL_W{second_pick[m]}});
+      first_class  = first_class | (want_class[m*CLASS_W+:CLASS_W] & {CLASS_W{first_pick[m]}});
+      second_class = second_class | (want_class[m*CLASS_W+:CLASS_W] & {CLASS_W{second_pick[m]}});
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) last_port <= {PORT_W{1'b1}};
     else if (first_found) last_port <= first_port;
@@ -339,10 +367,10 @@ module pal_tm_sch (
   end
 
   always @(posedge clk) begin
-    ts_rd0_cell <= want_cell[first_port*CELL_W+:CELL_W];
-    ts_rd0_tag  <= {1'b0, first_port, want_class[first_port*CLASS_W+:CLASS_W]};
-    ts_rd1_cell <= want_cell[second_port*CELL_W+:CELL_W];
-    ts_rd1_tag  <= {1'b0, second_port, want_class[second_port*CLASS_W+:CLASS_W]};
+    ts_rd0_cell <= first_cell;
+    ts_rd0_tag  <= {1'b0, first_port, first_class};
+    ts_rd1_cell <= second_cell;
+    ts_rd1_tag  <= {1'b0, second_port, second_class};
   end
 
 endmodule

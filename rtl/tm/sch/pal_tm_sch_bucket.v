@@ -27,7 +27,7 @@ module pal_tm_sch_bucket (
   input wire [BURST_W-1:0] burst;
   input wire charge;
   input wire [CHARGE_W-1:0] charge_bytes;
-  output reg has_tokens;
+  output wire has_tokens;
 
   // Tokens in sixteenths of a byte, signed so that a long packet can drive them negative
   reg signed [TOKEN_W-1:0] tokens;
@@ -36,9 +36,10 @@ module pal_tm_sch_bucket (
   wire signed [TOKEN_W-1:0] full;
   wire signed [TOKEN_W-1:0] gain;
   wire signed [TOKEN_W-1:0] cost;
-  wire signed [TOKEN_W-1:0] refilled;
-  wire signed [TOKEN_W-1:0] spent;
-  wire signed [TOKEN_W-1:0] next_tokens;
+  wire signed [TOKEN_W-1:0] limit;
+  wire signed [TOKEN_W-1:0] sum;
+  wire signed [TOKEN_W-1:0] capped;
+  wire over;
 
   assign unshaped = (rate == {RATE_W{1'b0}});
   assign full = $signed({{(TOKEN_W - BURST_W - FRAC_W) {1'b0}}, burst, {FRAC_W{1'b0}}});
@@ -47,19 +48,20 @@ module pal_tm_sch_bucket (
       {{(TOKEN_W - CHARGE_W - FRAC_W) {1'b0}}, charge_bytes, {FRAC_W{1'b0}}}
   ) : {TOKEN_W{1'b0}};
 
-  // Refill up to the burst, then charge
-  assign refilled = (tokens + gain > full) ? ((tokens > full) ? tokens : full) : tokens + gain;
-  assign spent = refilled - cost;
-  assign next_tokens = unshaped ? full : spent;
+  // Refill up to the burst and charge in one step: the compare with the burst
+  // less the gain runs beside the adders, so that it only selects
+  assign limit = full - $signed({{(TOKEN_W - RATE_W) {1'b0}}, rate});
+  assign over = tick && (tokens > limit);
+  assign sum = tokens + gain - cost;
+  assign capped = ((tokens > full) ? tokens : full) - cost;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tokens <= {TOKEN_W{1'b0}};
-      has_tokens <= 1'b1;
-    end else begin
-      tokens <= next_tokens;
-      has_tokens <= unshaped || (next_tokens > $signed({TOKEN_W{1'b0}}));
-    end
+    if (!rst_n) tokens <= {TOKEN_W{1'b0}};
+    else if (unshaped) tokens <= full;
+    else if (over) tokens <= capped;
+    else tokens <= sum;
   end
+
+  assign has_tokens = unshaped || (tokens > $signed({TOKEN_W{1'b0}}));
 
 endmodule

@@ -168,22 +168,20 @@ module pal_tm_sch_port (
     end
   end
 
-  // Commit when idle or as the last cell returns, with room for a new packet
+  // Commit when idle, with room for a new packet. A port whose last cell
+  // returns commits in the next cycle, so that the commit and the head it
+  // reads come from registers.
   wire last_return;
   wire commit;
   assign last_return = ret_valid && ret_eop;
-  assign commit = prop_valid && choose_ok && (!busy || last_return);
-
-  // First cell of a committed packet: the returned NEXT when the port stays
-  // on its queue, because the queue's head moves only at the end of this cycle
-  wire [CELL_W-1:0] commit_cell;
-  assign commit_cell = (last_return && (prop_class == cur_class)) ? ret_next
-      : heads[prop_class*CELL_W+:CELL_W];
+  assign commit = prop_valid && choose_ok && !busy;
 
   // Read of the next cell, from the return of this cycle where there is one
   wire more;
+  wire [CELL_W-1:0] commit_cell;
   assign more = ret_valid && !ret_eop;
-  assign want = room && (commit || (busy && !last_return && (need || more)));
+  assign commit_cell = heads[prop_class*CELL_W+:CELL_W];
+  assign want = room && (commit || (busy && (need || more)));
   assign want_cell = commit ? commit_cell : (more ? ret_next : next_cell);
   assign want_class = commit ? prop_class : cur_class;
 
