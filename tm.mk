@@ -9,10 +9,10 @@ TM_SIDE_LIB = $(SYN_LIB_DIR)/fakeram7_256x32.lib
 
 # Units with RTL, each with rtl/tm/<unit>/<unit>.f and top pal_tm_<unit>.
 # A unit is listed in the landing that brings its RTL.
-TM_UNITS :=
+TM_UNITS := in adm buf qm sch out regs
 
 # Set to pal_tm in the landing that brings rtl/tm/top/pal_tm.v
-TM_TOP :=
+TM_TOP := pal_tm
 
 # Unit testbenches in dv/tm/unit/<name>, run as tmunit-<name>
 TM_TESTS :=

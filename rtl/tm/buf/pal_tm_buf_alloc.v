@@ -36,8 +36,6 @@ module pal_tm_buf_alloc (
   localparam [RSV_W-1:0] RSV_AT_RESET = RESET_ROWS_INT[RSV_W-1:0];
   localparam integer CAP_INT = PAL_TM_ALLOC_CAP;
   localparam [RSV_W-1:0] CAP = CAP_INT[RSV_W-1:0];
-  localparam integer LAST_BANK_INT = BANKS - 1;
-  localparam [BANK_W-1:0] LAST_BANK = LAST_BANK_INT[BANK_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -65,30 +63,18 @@ module pal_tm_buf_alloc (
   wire [BANKS-1:0] cand_valid;
   wire [BANKS*ROW_W-1:0] cand_row;
   reg [RSV_W-1:0] reserved[0:BANKS-1];
-  reg [BANK_W-1:0] last_bank;
+  reg [BANKS-1:0] after_last;
   wire [BANKS-1:0] below_cap;
   wire [BANKS-1:0] not_written;
   wire [BANKS-1:0] pref_req;
   wire [BANKS-1:0] cap_req;
-  wire [BANKS-1:0] any_req;
   wire [BANKS-1:0] pick_req;
-  wire [BANKS-1:0] pick;
+  wire [BANK_W-1:0] late_bank;
+  wire [BANK_W-1:0] early_bank;
   wire [BANK_W-1:0] pick_bank;
-  wire pick_found;
-
-  // Rank banks by the round-robin order after the last take
-  function [BANKS-1:0] rr_pick;
-    input [BANKS-1:0] req;
-    input [BANK_W-1:0] last;
-    reg [BANKS-1:0] above;
-    reg [BANKS-1:0] req_above;
-    begin
-      above = ~(({{(BANKS - 1) {1'b0}}, 1'b1} << last << 1) -{{(BANKS - 1) {1'b0}}, 1'b1});
-      req_above = req & above;
-      if (|req_above) rr_pick = req_above & (~req_above + {{(BANKS - 1) {1'b0}}, 1'b1});
-      else rr_pick = req & (~req + {{(BANKS - 1) {1'b0}}, 1'b1});
-    end
-  endfunction
+  wire late_found;
+  wire early_found;
+  wire take_now;
 
   // Eligible banks, from the three rules in order
   genvar g;
@@ -100,27 +86,38 @@ module pal_tm_buf_alloc (
   endgenerate
 
   assign pref_req = cand_valid & below_cap & not_written;
-  assign cap_req = cand_valid & below_cap;
-  assign any_req = cand_valid;
-  assign pick_req = (|pref_req) ? pref_req : ((|cap_req) ? cap_req : any_req);
-  assign pick = rr_pick(pick_req, last_bank);
+  assign cap_req  = cand_valid & below_cap;
+  assign pick_req = (|pref_req) ? pref_req : ((|cap_req) ? cap_req : cand_valid);
+
+  // Round robin: the first eligible bank after the last take, else the first of all
+  pal_ffs #(
+      .N(BANKS),
+      .W(BANK_W)
+  ) u_pick_late (
+      .in   (pick_req & after_last),
+      .found(late_found),
+      .index(late_bank)
+  );
 
   pal_ffs #(
       .N(BANKS),
       .W(BANK_W)
-  ) u_pick_index (
-      .in   (pick),
-      .found(pick_found),
-      .index(pick_bank)
+  ) u_pick_early (
+      .in   (pick_req),
+      .found(early_found),
+      .index(early_bank)
   );
 
-  assign alloc_valid = pick_found;
-  assign alloc_cell  = {cand_row[pick_bank*ROW_W+:ROW_W], pick_bank};
+  assign pick_bank = late_found ? late_bank : early_bank;
+  assign alloc_valid = |cand_valid;
+  assign alloc_cell = {cand_row[pick_bank*ROW_W+:ROW_W], pick_bank};
+  assign take_now = take && early_found;
 
-  // Move the order on at each take
+  // Move the order on at each take: mark the banks after the one taken
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_bank <= LAST_BANK;
-    else if (take && pick_found) last_bank <= pick_bank;
+    if (!rst_n) after_last <= {BANKS{1'b0}};
+    else if (take_now)
+      after_last <= ~(({{(BANKS - 1) {1'b0}}, 1'b1} << pick_bank << 1) - {{(BANKS - 1) {1'b0}}, 1'b1});
   end
 
   // Free bitmaps, one per bank
@@ -144,7 +141,7 @@ module pal_tm_buf_alloc (
           .clk       (clk),
           .rst_n     (rst_n),
           .clear     (1'b0),
-          .alloc     (take && pick_found && pick[g]),
+          .alloc     (take_now && (pick_bank == g[BANK_W-1:0])),
           .free_valid(bank_free),
           .free_row  (bank_free_row),
           .cand_valid(cand_valid[g]),
@@ -170,7 +167,7 @@ module pal_tm_buf_alloc (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) reserved[g] <= RSV_AT_RESET;
         else
-          reserved[g] <= reserved[g] + {{(RSV_W - 1) {1'b0}}, take && pick_found && pick[g]}
+          reserved[g] <= reserved[g] + {{(RSV_W - 1) {1'b0}}, take_now && (pick_bank == g[BANK_W-1:0])}
             - {{(RSV_W - 2) {1'b0}}, released};
       end
     end
@@ -188,8 +185,7 @@ module pal_tm_buf_alloc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) free_cells <= FREE_AT_RESET;
     else
-      free_cells <= free_cells + {{(CNT_W - 2) {1'b0}}, freed}
-        - {{(CNT_W - 1) {1'b0}}, take && pick_found};
+      free_cells <= free_cells + {{(CNT_W - 2) {1'b0}}, freed} - {{(CNT_W - 1) {1'b0}}, take_now};
   end
 
 endmodule
