@@ -24,3 +24,22 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/lnk/pal_fl_lnk.v" -match "*fd_rx_s
 // The flit link's state leaves link control for the top's bound checker and
 // the testbench; the other units need only fk_active.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flink/top/pal_flink.v" -match "*fk_state*"
+
+// Walker reads never leave the buffer, so the queue manager sees only port
+// reads and never reads the WALK bit of their tags.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/qm/pal_tm_qm.v" -match "*tb_rd*_tag*"
+
+// A cut cannot wait, so the walker never reads its chain FIFO's ready. The
+// walker's bound checker asserts that the FIFO never overflows.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/buf/pal_tm_buf_walk.v" -match "*chain_ready*"
+
+// The dynamic threshold rounds down, so admission drops the six bits of the
+// scaled free pool below ALPHA = 1.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/adm/pal_tm_adm.v" -match "*scaled*"
+
+// The scheduler needs only the port of a returned read, because the port
+// knows which class it is reading and walker reads never reach it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/sch/pal_tm_sch.v" -match "*tb_rd*_tag*"
+
+// The port outputs route reads by the port field of the tag alone.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/out/pal_tm_out.v" -match "*_tag*"
