@@ -1,0 +1,93 @@
+Traffic manager design review
+=============================
+
+The traffic manager's plan was reviewed before any design work by a
+reviewer who had only the requirements and the plan. Each finding was
+worked as a concrete case through the plan and then fixed in it. The table
+keeps the failing case, its severity, the fix and the test or run that
+covers it. Unit tests run as ``make tmunit-NAME``, top-level tests as
+``make tmtop-NAME`` and the buffer pipeline model as ``make tm-model``. No
+traffic manager test exists yet. Every test named below is planned, and
+each will join ``TM_TESTS`` or ``TM_TOP_TESTS`` in ``tm.mk`` when it lands.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by (planned)
+   * - 1
+     - One-beat packets A and B of class 3 to port 5 on consecutive
+       cycles. B reads the queue's tail in the cycle that A's enqueue
+       moves it, so B writes the cell A just wrote. A is lost, A's new
+       tail leaks, the count says two packets, and the port later reads
+       the empty tail as a packet and frees it while it is still the
+       tail. A port that chooses again in the cycle its last read returns
+       has the same hazard on the read side.
+     - high
+     - Two forwards. A first beat takes the tail allocated by its queue's
+       last beat still in the pipeline (in the ingress). A choice formed
+       in the cycle of a last read's return sees the queue without that
+       packet (in the scheduler). Both are in the buffer pipeline model.
+     - ``tmunit-in``, ``tmtop-b2b_one_beat``, ``tmtop-rechoose_on_return``,
+       ``tm-model``
+   * - 2
+     - Eight classes send 1,024-byte packets to every port, so every last
+       beat takes the same allocator slot and all 64 tails land in bank
+       15. Then 64 one-beat packets, one per queue, write bank 15 on 64
+       consecutive cycles while port 0, in the middle of a jumbo packet,
+       needs a cell there. It waits up to 72 cycles and TVALID drops
+       inside the frame, unless the FIFO holds 9 cells, which breaks the
+       32-cycle pause bound and the 12-cycle latency.
+     - high
+     - The allocator skips banks that hold 5 reserved cells and the bank
+       being written, so a write run to one bank is at most 5 cycles while
+       another bank below the cap has a free cell. The port FIFO (4 cells)
+       and start rule are sized from that. The case where only banks at
+       the cap have free cells is stated as a limit of the no-gap rule
+       (Buffer and port timing in the traffic manager interface).
+     - ``tmunit-buf_cap`` (run length against the bound, and the state
+       with only capped banks free), ``tmtop-bank_lineup`` (this pattern
+       with the no-gap assertion on every port)
+   * - 3
+     - Class 0 with ALPHA 1/64 sends one 9,216-byte packet into an idle
+       block. Its shared use reaches the threshold at cell 75, headroom
+       starts, XOFF goes up, and the source stops the packet at about cell
+       80. Its cells cannot leave until the packet is complete, and XON
+       needs its shared use to fall, so nothing moves again. Ordinary
+       settings with lossy floods reach the same state.
+     - high
+     - Each lossless class's minimum holds one MAX_LEN packet (a register
+       rule), and XOFF drops when the class's shared use is zero.
+     - ``tmunit-adm``, ``tmtop-jumbo_xoff_mid`` (ALPHA code 0, lossy
+       queues congested)
+   * - 4
+     - Port 1 is paused for class 0 during a lossy flood on a shaped port.
+       Class 0 crosses its threshold and fills its headroom. The flood
+       stops, the free pool grows, the threshold rises past the class's
+       shared use, and XOFF drops while the class has freed nothing. Class
+       0 resumes, reaches the new threshold, and its next cell finds no
+       headroom: an overrun with a compliant source and legal registers.
+     - high
+     - XOFF stays up until headroom use is zero and shared use is
+       XON_DELTA below the threshold, or zero. Freed cells return by count
+       to headroom, then shared, then the minimum.
+     - ``tmunit-adm``, ``tmtop-xon_headroom`` (no overrun, headroom empty
+       before XON)
+   * - 5
+     - Class 2 is in the middle of a 10-beat packet when the block alone
+       is reset. The source holds beat 5 through the reset, as AXI4-Stream
+       requires, and the block takes it as a first beat, so a 6-beat
+       fragment leaves as a frame with a valid FCS.
+     - medium
+     - Every class context leaves reset discarding through its next TLAST,
+       counted in RESET_DROP. A reset in the middle of a frame truncates it
+       at the MAC, so the MACs' transmit paths are reset with the block.
+     - ``tmtop-reset_mid_packet`` (every class mid-packet, and an access
+       in the first cycle after reset)
