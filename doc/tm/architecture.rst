@@ -194,10 +194,11 @@ ingress beat in cycle 0.
      - ``tq_ready`` shows the packet. Candidate masks are registered.
    * - 5
      - sch
-     - Strict priority and DWRR choose the port's queue.
+     - Strict priority and DWRR form the port's proposal, registered.
    * - 6
      - sch
-     - Read arbitration. The first cell's read is granted.
+     - The idle port commits its proposal, and the first cell's read is
+       granted.
    * - 7
      - buf
      - ``ts_rd0_*`` or ``ts_rd1_*`` in this cycle. The bank macro samples
@@ -209,7 +210,8 @@ ingress beat in cycle 0.
      - buf, out, sch, qm
      - ``tb_rd*_*`` returns the cell's data, side field and tag. The cell
        is freed. The scheduler grants the next read of the packet from
-       NEXT, or on EOP forms the port's next candidates.
+       NEXT, or on EOP commits the port's proposal and grants its first
+       read.
    * - 10
      - out
      - The cell is in the port FIFO. The start rule holds (the packet's
@@ -238,7 +240,7 @@ The unloaded latency from the last ingress beat to the first port beat is
    * - Ingress: cell write, enqueue on the last beat
      - 1
      - 3
-   * - Scheduler: candidates, then queue choice
+   * - Scheduler: candidates, then the proposal
      - 2
      - 4 to 5
    * - Read engine: arbitration, bank read, return register
@@ -270,16 +272,19 @@ the table and needs no forward. Back-to-back one-beat packets on one queue
 therefore fill distinct cells. The same path gives a middle beat the next
 cell that the beat before it took in the same cycle.
 
-**Count forward, in ``pal_tm_sch``.** A port's last read of a packet
-returns in cycle R (``tb_rd*_side`` with EOP). The queue manager moves the
-head to NEXT and decrements the packet count at the end of cycle R, so
-``tq_ready`` of cycle R still counts the packet being finished. When the
-scheduler forms candidates in cycle R, it uses ``tq_ready2`` (two or more
-packets) for the queue of that read instead of ``tq_ready``. The first
-read of the next packet is granted in cycle R + 2 at the earliest and reads
-``tq_head``, which has moved by then. The scheduler never chooses the
-finished packet a second time, and never reads the queue's empty tail as
-a packet.
+**Head and count forward, in ``pal_tm_sch``.** Each port keeps a
+proposal, the queue it would start next, formed in every cycle from the
+candidates of the cycle before and registered. The proposal is committed
+when the port is idle, or in cycle R in which the current packet's last
+read returns (``tb_rd*_side`` with EOP), and the new packet's first read is
+granted in that same cycle. The queue manager moves the head to NEXT and
+decrements the packet count only at the end of cycle R, so two values are
+forwarded. While a port reads a packet of queue q, its candidates use
+``tq_ready2`` for q (two or more packets), so the proposal never counts the
+packet being read. When the proposal committed in cycle R is q itself, the
+first read takes NEXT of the returned side field as its cell instead of
+``tq_head``. The scheduler never starts the finished packet a second time,
+and never reads the queue's empty tail as a packet.
 
 Allocation and the write-run bound
 ----------------------------------
@@ -382,17 +387,20 @@ of the packet, presented in cycle s + 17, so the start rule covers W up to
 10 cycles, and W is 9. From the third cell on, the FIFO fills as long as
 the read engine reads a port's cells faster than one per eight cycles.
 
-A port chooses its next packet when its current packet's last cell has
+A port commits its proposal when its current packet's last cell has
 returned and ``to_choose`` is high, so at most 16 beats are ahead of the
-new packet. The scheduler registers ``pause`` and forms candidates from
-that register, so a class whose pause is sampled high in cycle P can still
-be chosen by candidates formed in cycle P. That packet's first cell is
-requested in cycle P + 3 and returns in P + 5 at the earliest, the start
-rule holds in P + 6, and its first beat is presented in P + 7. With a
-delay of W on both of its first reads it starts in cycle P + 7 + 2W, 25
-cycles at W = 9, or after the 16 beats ahead of it, whichever is later.
-Both are within the pause bound of 32 cycles while ``m_axis_tready`` stays
-high.
+new packet. The scheduler registers ``pause``, forms candidates from that
+register and registers the proposal, so a class whose pause is sampled high
+in cycle P can still be committed in cycle P + 1. That packet's first cell
+is requested in cycle P + 2 and returns in P + 4 at the earliest, the start
+rule holds in P + 5, and its first beat is presented in P + 6. With a delay
+of W on both of its first reads it starts in cycle P + 6 + 2W, 24 cycles
+at W = 9, or after the 16 beats ahead of it, whichever is later. Both are
+within the pause bound of 32 cycles while ``m_axis_tready`` stays high.
+
+Committing in the return cycle keeps a port's packets close together: a
+two-cell packet takes six cycles from its first request to the next
+packet's first request, against the nine beats it needs on the port.
 
 Signals between units
 ---------------------

@@ -193,8 +193,8 @@ class's headroom transfers in cycle ``n``, ``xoff[c]`` is high in cycle
 cells of headroom are used after a crossing, the crossing beat's own cell
 included (``PAL_TM_HEADROOM_MIN``).
 
-Ports
------
+Port masters
+------------
 
 Each port is an AXI4-Stream master to one MAC. A packet leaves whole, its
 beats in order, as ``ceil(length / 8)`` beats with TLAST on the last. A
@@ -407,7 +407,8 @@ pointer to the class being served.
    moves to it.
 #. If no candidate has a deficit above zero, every DWRR candidate's
    deficit grows by its class's QUANTUM, and the choice is made again in
-   the next cycle.
+   the next cycle. Each such refill takes a cycle, so a QUANTUM far below
+   the packet sizes can delay a choice by several cycles.
 
 A class whose queue holds no complete packet at a choice has its deficit
 cleared to zero if it was above zero. A packet's length is known only as
@@ -424,11 +425,15 @@ bytes. RATE is therefore in units of 3.125 Mb/s, and 8,192 is the port's
 full 25.6 Gb/s. A bucket has tokens while it is above zero. A RATE of zero
 means unshaped: the bucket is held full and never charged.
 
-A port chooses its next packet when it has no packet chosen, or when its
-current packet's last cell has returned, and in either case while its
-output FIFO holds fewer than 3 cells. Pause, shaper and deficit state are
-sampled then. A choice is never undone: a packet once chosen is sent even
-if its class is paused or its shaper runs dry before its first beat.
+Each port forms a proposal, the queue it would start next, in every
+cycle, from the candidates of the cycle before. The queue whose packet the
+port is reading counts as a candidate only if it holds a second complete
+packet. The port commits its proposal when it has no packet chosen, or in
+the cycle its current packet's last cell returns, and in either case only
+while its output FIFO holds fewer than 3 cells. Pause, shaper and deficit
+state are thus sampled two cycles before the commit. A commit is never
+undone: a packet once chosen is sent even if its class is paused or its
+shaper runs dry before its first beat.
 
 Order
 -----
@@ -495,11 +500,11 @@ the read of its next cell in flight.
   third cell's read is granted then. After a delay W, the third cell is
   held 6 + W cycles after the start decision, and it is needed 16 cycles
   after it. The rule covers W up to 10, and W is 9.
-* Pause. A port chooses only while it holds fewer than 3 cells, so at most
-  16 beats are ahead of a new packet. A packet whose candidates were
-  formed in the cycle that samples its pause presents its first beat at
-  most 7 + 2W cycles later (25 at W = 9), or after the 16 beats ahead of
-  it. Both are within 32.
+* Pause. A port commits only while it holds fewer than 3 cells, so at
+  most 16 beats are ahead of a new packet. The last packet of a class that
+  can be committed after its pause is sampled high in cycle P is committed
+  in P + 1, and presents its first beat at most 6 + 2W cycles after P (24
+  at W = 9), or after the 16 beats ahead of it. Both are within 32.
 * Latency. With nothing else in the block, a packet's first port beat is
   in cycle 11 after its last ingress beat (see Latency), within 12.
 
@@ -796,10 +801,12 @@ accept either order.
    * - An enqueue and the return of a packet's last read on one queue
      - Both apply. The packet count is unchanged and the head moves to
        the next packet.
-   * - A choice in the cycle that the port's last read returns
-     - The choice sees the queue without the packet just finished.
-   * - A pause raised in the cycle its class's candidates are formed
-     - The choice stands and the packet is sent.
+   * - A commit in the cycle that the port's last read returns, on the
+       same queue
+     - The commit sees the queue without the packet just finished, and
+       the new packet is read from the returned cell's NEXT.
+   * - A pause raised in the two cycles before its class is committed
+     - The commit stands and the packet is sent.
    * - Two reads and the write on one bank
      - Never granted. The write goes ahead and the reads wait.
    * - A free and a take of one cell
