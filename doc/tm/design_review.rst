@@ -32,9 +32,10 @@ Plan review
        has the same hazard on the read side.
      - high
      - Two forwards. A first beat takes the tail allocated by its queue's
-       last beat still in the pipeline (in the ingress). A choice formed
-       in the cycle of a last read's return sees the queue without that
-       packet (in the scheduler). Both are in the buffer pipeline model.
+       last beat still in the pipeline (in the ingress). A port that
+       starts its next packet in the cycle its last read returns takes the
+       returned NEXT as the head and a count without the finished packet
+       (in the scheduler). Both are in the buffer pipeline model.
      - ``tmunit-in``, ``tmtop-b2b_one_beat``, ``tmtop-rechoose_on_return``,
        ``tm-model``
    * - 2
