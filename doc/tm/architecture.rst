@@ -289,10 +289,12 @@ and never reads the queue's empty tail as a packet.
 Allocation and the write-run bound
 ----------------------------------
 
-The allocator presents one free cell in every cycle, ``tb_alloc_cell``,
-registered and recomputed in every cycle from the state of the cycle
-before. A take in a cycle uses the cell of that cycle and removes it from
-the free bitmap at the end of the cycle. The cell is picked as follows:
+The allocator offers one free cell in every cycle, ``tb_alloc_cell``. It is
+decoded in the cycle from registers of the buffer: each bank's lowest free
+row, the reserved counts, the round-robin pointer and the bank written in
+the cycle (``ti_wr_bank_s2`` of the cycle before, registered). A take uses
+the cell of its cycle and removes it from the free bitmap at the end of
+the cycle. The cell is picked as follows:
 
 #. From the next bank in round-robin order after the bank of the last take
    that has a free cell, fewer than 5 reserved cells, and is not the bank
@@ -302,10 +304,10 @@ the free bitmap at the end of the cycle. The cell is picked as follows:
 #. If there is still none, the next bank that has a free cell, past the
    cap. A packet is never cut while the buffer has a free cell.
 
-Within the bank the lowest free row is taken, found by ``pal_ffs`` over
-the bank's 256-bit bitmap. The pick registered at the end of a cycle must
-exclude a cell taken in that cycle, because rules 2 and 3 can pick the same
-bank twice in a row.
+Within the bank the lowest free row is taken. Each bank's bitmap keeps its
+lowest free row in a register, updated at the end of every cycle for the
+take and the frees of that cycle, so a cell freed in a cycle is offered
+from the next cycle on.
 
 A run of writes to one bank b on consecutive cycles is bounded as long as
 some other bank is eligible in rule 1 in every cycle of the run. A cell
@@ -352,20 +354,23 @@ Discard walker
 
 A cut packet's first cell stays as its queue's tail. Its other cells form a
 chain from its second cell to its unwritten next cell, and the ingress
-hands that chain (first cell, last cell, cells, queue) to the walker. The
-walker holds up to 16 chains. It reads the side field of each written cell
-in a read slot that the engine left free, and frees the cell when the read
-returns. The last cell of a chain was never written, so it is freed
-without a read. The walker forms its request in the cycle of the request,
-from the engine's registered requests and the cycle's write, so it takes
-only a bank that neither uses.
+hands that chain (first cell, last cell, cells, queue) to the walker with
+``ti_cut_*_s3``. The chain's unwritten last cell is freed at the handover,
+on ``tb_free2`` one cycle after ``ti_cut_valid_s3``. The written cells, if
+any, join a FIFO of up to 16 chains. The walker walks two chains at once,
+alternating their reads, so a read in every cycle hides the read latency.
+It reads the side field of each written cell in a read slot that the
+engine left free, in a bank that neither the granted reads nor the write
+of that cycle use, and frees the cell on ``tb_free0`` or ``tb_free1`` when
+the read returns.
 
 Every chain of k written cells took k + 2 beats of its class, so the
-walker's work grows by less than one read per cycle. While the walker holds
+walker's work grows by less than one read per cycle. While the FIFO holds
 8 or more chains, ``tb_walk_urgent`` is high and the engine leaves the
-second slot to it unless a low port needs it. Sixteen chains have not been
-shown to be enough in every case. The walker's bound checker asserts that
-the chain FIFO never overflows, and the tests that cut packets at the full
+second slot to the walker unless a low port needs it. The FIFO has no
+back-pressure toward the ingress, and sixteen chains have not been shown
+to be enough in every case. The walker's bound checker must assert that
+the FIFO never overflows, and the tests that cut packets at the full
 ingress rate check it.
 
 Port output
@@ -443,9 +448,10 @@ Ingress
    * - ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``
      - buf, sch
      - 1, 4
-     - The bank written in the next cycle. Raised for every beat in
-       stage 2 that may write, before the admission answer is known, so it
-       may name a bank that is then not written.
+     - The bank written in the next cycle, decoded from stage 2
+       registers. Raised for every beat in stage 2 that asked admission,
+       before the answer is known, so it may name a bank that is then not
+       written.
    * - ``ti_wr_valid_s3``
      - buf
      - 1
@@ -547,7 +553,11 @@ Admission and accounting
      - in
      - 1
      - The answer to ``ti_adm_valid_s1`` of the cycle before. Exactly one
-       cycle after every request.
+       cycle after every request. Decoded in stage 2 from the registered
+       request and registered open flags (MU below MIN, SU below T, HU
+       below HEADROOM, QM below MIN, QS below T, SHARED_USED below SHARED).
+       The flags are formed from the counts after each cycle's charge and
+       frees, so an answer sees every earlier charge and free.
    * - ``ta_ans_s2``
      - in
      - 2
@@ -585,14 +595,15 @@ Cell buffer
      - Width
      - Meaning and timing
    * - ``tb_alloc_valid``
-     - in, adm
+     - adm
      - 1
      - A free cell is offered. Low only when the buffer has no free cell.
+       Decoded in the cycle from registers, as ``tb_alloc_cell``.
    * - ``tb_alloc_cell``
      - in
      - 12
-     - The offered cell, recomputed in every cycle. A take in a cycle
-       takes the value of that cycle.
+     - The offered cell. A take in a cycle takes the value of that
+       cycle.
    * - ``tb_rd0_valid``, ``tb_rd1_valid``
      - sch, qm, out
      - 1 each
@@ -812,7 +823,7 @@ tables above and at the block's ports.
      - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``,
        ``s_axis_tlast``, ``s_axis_tid``, ``s_axis_tdest``,
        ``s_axis_tuser``, ``ta_ans_valid_s2``, ``ta_ans_s2``,
-       ``tb_alloc_valid``, ``tb_alloc_cell``, ``tr_max_len``,
+       ``tb_alloc_cell``, ``tr_max_len``,
        ``tr_lossless``
      - ``s_axis_tready``, ``ti_adm_*_s1``, ``ti_alloc_take_s2``,
        ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``, ``ti_wr_*_s3``,

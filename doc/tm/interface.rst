@@ -175,7 +175,8 @@ cell and counts one in DROPPED of its class, and the rest of its beats, up
 to and including its TLAST, are discarded. A taken packet counts one in
 TAKEN of its class and is sent whole on its port unless it is cut (see
 Cuts). A first beat that has a TKEEP fault, is oversize or is an abort
-beat is not answered by admission, and counts only as a cut.
+beat is not answered by admission. Such a beat, and a first beat that
+admission cuts, counts only as a cut.
 
 XOFF
 ----
@@ -302,9 +303,9 @@ otherwise to ``QM[q]``. Up to three frees and one charge can meet on one
 class in one cycle, and all of them apply.
 
 ``xoff[c]`` is cleared at the end of a cycle with no charge to the class's
-headroom in which ``HU[c]`` is zero and either ``SU[c]`` is zero or
-``SU[c] + XON_DELTA[c] <= T[c]``, with ``T[c]`` as for an answer. It stays
-high otherwise. A class that LOSSLESS makes lossy has ``xoff`` low.
+headroom in which, after that cycle's charge and frees, ``HU[c]`` is zero
+and either ``SU[c]`` is zero or ``SU[c] + XON_DELTA[c] <= T[c]``, with
+``T[c]`` as for an answer. It stays high otherwise. A class that LOSSLESS makes lossy has ``xoff`` low.
 
 Register rules
 ~~~~~~~~~~~~~~
@@ -347,7 +348,8 @@ Cuts
 
 A packet is cut when one of its beats finds no cell it may use or breaks a
 rule. The beat that cuts writes no data. The packet's first cell stays as
-its queue's empty tail, its other cells go to the discard walker, which
+its queue's empty tail, the cell its next beat would have filled is freed
+one cycle after the cut, its other cells go to the discard walker, which
 frees them, and the class discards its beats up to and including the next
 TLAST (none when the cutting beat has TLAST). Nothing cut is ever sent.
 The cells of a cut packet stay charged until the walker frees them. A
@@ -601,9 +603,10 @@ Control and settings
    * - 0x020
      - POOL
      - 12:0 FREE, 28:16 SHARED_USED
-     - 4024, 0
+     - 4032, 0
      - RO
-     - Free cells in the buffer, and SHARED_USED.
+     - Free cells in the buffer's bitmaps, and SHARED_USED. Out of
+       reset only the 64 queue tails are in use.
    * - 0x030
      - QUEUE_SEL
      - 5:0
@@ -710,8 +713,8 @@ counter holds that increment afterwards.
      - Counts
    * - 0x200 + 4c
      - TAKEN[c]
-     - Packets of class ``c`` taken at their first beat, cut ones
-       included.
+     - Packets of class ``c`` taken at their first beat, including those
+       cut at a later beat.
    * - 0x220 + 4c
      - DROPPED[c]
      - Packets of class ``c`` dropped at their first beat.
