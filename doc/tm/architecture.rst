@@ -310,23 +310,22 @@ take and the frees of that cycle, so a cell freed in a cycle is offered
 from the next cycle on.
 
 A run of writes to one bank b on consecutive cycles is bounded as long as
-some other bank is eligible in rule 1 in every cycle of the run. A cell
-taken in cycle t is written in cycle t + 2 at the earliest, and no cell of
-b is taken in a cycle that writes b. Every cell written in the run was
-therefore reserved before the run began, so the run is no longer than b's
-reserved cells at its start, at most 5. The ingress never writes on the
-beat that is cut, dropped or aborted, so a cut never makes a tail writable
-again inside a run.
+rule 1 finds a bank in every cycle of the run. A cell taken in cycle t is
+written in cycle t + 2 at the earliest, and rule 1 takes no cell of b in a
+cycle that writes b. Every cell written in the run was therefore reserved
+before the run began, so the run is no longer than b's reserved cells at
+its start, at most 5 unless rule 3 took b past the cap earlier. The
+ingress never writes on the beat that is cut, dropped or aborted, so a cut
+never makes a tail writable again inside a run.
 
 At most 72 cells are reserved, and 15 banks at the cap would hold 75, so
-at least two banks are always below the cap. Rule 1 fails for every bank
-other than b only when those banks have no free cell, that is when all 256
-cells of a bank below the cap are in use. Then rule 2 or 3 applies, and a
-run of writes to b is bounded by b's reserved cells at the start of the run
-(at most 72) while another bank has a free cell, and by nothing else when
-b is the only bank with a free cell. The port FIFO is sized for runs of 5,
-so in that state a port can see a gap inside a frame. The interface
-specification states this limit.
+at least two banks are always below the cap. Rule 1 fails only when every
+bank below the cap other than b has no free cell, that is when all 256
+cells of such a bank are in use. Rule 2 can then refill b during its own
+run, and the run has no bound. Rule 3 leaves a bank with more than 5
+reserved cells until they are written, and its runs can be that long. The
+port FIFO is sized for runs of 5, so in these states a port can see a gap
+inside a frame. The interface specification states this limit.
 
 Read engine
 -----------

@@ -465,16 +465,19 @@ round-robin order that has a free cell, holds fewer than 5 reserved cells
 the last condition when no bank meets the others, and then the cap, so
 that no packet is cut while the buffer has a free cell.
 
-A run of writes to one bank on consecutive cycles is at most 5 cycles
-long (``PAL_TM_WRITE_RUN``) while some other bank is below the cap and has
-a free cell. At least two banks are always below the cap, because 72
-reserved cells do not fill 15 banks of 5. When only banks at the cap have
-free cells, or only the written bank among those below it, a run is
-bounded by the reserved cells that its bank held when the run began (at
-most 72), and it has no bound when a single bank has free cells. Both
-states need a bank below the cap with all 256 of its cells in use, so they
-occur only in a nearly full buffer. In them, a port can see a gap inside a
-frame, and the no-gap rule does not hold.
+A run of writes to one bank on consecutive cycles is no longer than the
+reserved cells that the bank held when the run began, as long as some
+other bank below the cap has a free cell in every cycle of the run. That
+is at most 5 cycles (``PAL_TM_WRITE_RUN``). At least two banks are always
+below the cap, because 72 reserved cells do not fill 15 banks of 5, so the
+condition fails only when a bank below the cap has all 256 of its cells in
+use. The written bank can then be refilled during its own run, and the run
+has no bound. When no bank below the cap has a free cell, the allocator
+takes cells past the cap, and the bank it takes them from holds more than
+5 reserved cells until they are written, so its later runs can be as long
+as that. Both states need a nearly full buffer with a whole bank in use.
+In them a port can see a gap inside a frame, and the no-gap rule does not
+hold.
 
 Read delay
 ~~~~~~~~~~
