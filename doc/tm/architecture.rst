@@ -210,8 +210,8 @@ ingress beat in cycle 0.
      - buf, out, sch, qm
      - ``tb_rd*_*`` returns the cell's data, side field and tag. The cell
        is freed. The scheduler grants the next read of the packet from
-       NEXT, or on EOP commits the port's proposal and grants its first
-       read.
+       NEXT. On EOP the port is idle from the next cycle, and commits its
+       proposal then.
    * - 10
      - out
      - The cell is in the port FIFO. The start rule holds (the packet's
@@ -258,7 +258,18 @@ short cells. A full cell drains from a port in eight cycles.
 Forwards
 --------
 
-Two forwards are part of the pipeline and of its protocol model.
+Three forwards are part of the pipeline and of its protocol model: the
+plan's two, on the tail and on the count, and the context forward that the
+model found (finding T1 in the design review).
+
+**Context forward, in ``pal_tm_in``.** Two beats of one class in
+consecutive cycles meet in the class context: the first is in stage 2 and
+writes the context at the end of the cycle, while the second reads it in
+stage 1. The second beat takes the context as stage 2 leaves it (state,
+queue, byte count and latched MAX_LEN), and reads the next cell from the
+context in stage 2, after the write. Without this, the second beat of a
+packet would see the context still idle and be taken as a new first beat,
+and the cell the first beat took would be lost.
 
 **Tail forward, in ``pal_tm_in``.** A last beat writes its new tail into
 the tail table at the end of stage 2. A first beat of the same queue in
@@ -272,19 +283,19 @@ the table and needs no forward. Back-to-back one-beat packets on one queue
 therefore fill distinct cells. The same path gives a middle beat the next
 cell that the beat before it took in the same cycle.
 
-**Head and count forward, in ``pal_tm_sch``.** Each port keeps a
-proposal, the queue it would start next, formed in every cycle from the
-candidates of the cycle before and registered. The proposal is committed
-when the port is idle, or in cycle R in which the current packet's last
-read returns (``tb_rd*_side`` with EOP), and the new packet's first read is
-granted in that same cycle. The queue manager moves the head to NEXT and
-decrements the packet count only at the end of cycle R, so two values are
-forwarded. While a port reads a packet of queue q, its candidates use
-``tq_ready2`` for q (two or more packets), so the proposal never counts the
-packet being read. When the proposal committed in cycle R is q itself, the
-first read takes NEXT of the returned side field as its cell instead of
-``tq_head``. The scheduler never starts the finished packet a second time,
-and never reads the queue's empty tail as a packet.
+**Count forward, in ``pal_tm_sch``.** Each port keeps a proposal, the
+queue it would start next, formed in every cycle from candidates
+registered the cycle before, and registered itself. A port whose packet's
+last read returns in cycle R (``tb_rd*_side`` with EOP) is idle from cycle
+R + 1, and an idle port commits its proposal and has its first read
+granted in the same cycle. The queue manager decrements the packet count
+only at the end of cycle R, and a proposal formed from candidates of
+cycles up to R would still count the finished packet. While a port reads a
+packet of queue q, its candidates therefore use ``tq_ready2`` for q (two
+or more packets), so the proposal never counts the packet being read. The
+commit reads ``tq_head``, which has moved to NEXT by cycle R + 1, so the
+returned pointer needs no forward. The scheduler never starts the finished
+packet a second time, and never reads the queue's empty tail as a packet.
 
 Allocation and the write-run bound
 ----------------------------------
@@ -391,20 +402,20 @@ of the packet, presented in cycle s + 17, so the start rule covers W up to
 10 cycles, and W is 9. From the third cell on, the FIFO fills as long as
 the read engine reads a port's cells faster than one per eight cycles.
 
-A port commits its proposal when its current packet's last cell has
-returned and ``to_choose`` is high, so at most 16 beats are ahead of the
-new packet. The scheduler registers ``pause``, forms candidates from that
-register and registers the proposal, so a class whose pause is sampled high
-in cycle P can still be committed in cycle P + 1. That packet's first cell
-is requested in cycle P + 2 and returns in P + 4 at the earliest, the start
-rule holds in P + 5, and its first beat is presented in P + 6. With a delay
-of W on both of its first reads it starts in cycle P + 6 + 2W, 24 cycles
-at W = 9, or after the 16 beats ahead of it, whichever is later. Both are
+An idle port commits its proposal only while ``to_choose`` is high, so at
+most 16 beats are ahead of the new packet. The scheduler registers
+``pause``, registers the candidates formed from it and registers the
+proposal, so a class whose pause is sampled high at edge P can still be
+committed in cycle P + 2. That packet's first read is requested in cycle
+P + 3 and returns in P + 5, the second read is requested in P + 6, the
+start rule holds then, and the first beat is presented in P + 7. With a
+delay of W on both reads it starts in cycle P + 7 + 2W, 25 cycles at
+W = 9, or after the 16 beats ahead of it, whichever is later. Both are
 within the pause bound of 32 cycles while ``m_axis_tready`` stays high.
 
-Committing in the return cycle keeps a port's packets close together: a
-two-cell packet takes six cycles from its first request to the next
-packet's first request, against the nine beats it needs on the port.
+A port commits in the cycle after its last read returns, so a two-cell
+packet takes seven cycles from its first request to the next packet's
+first request, against the nine beats it needs on the port.
 
 Signals between units
 ---------------------
@@ -877,9 +888,8 @@ Ingress
 The ingress keeps one context per class: open, discarding, queue, next
 cell, byte count, the packet's first and second cells, its cell count and
 its latched MAX_LEN. Beats of different classes interleave freely, and each
-beat reads and writes only its own class's context, in stages 1 and 2.
-Two beats of one class in consecutive cycles meet in the context, so stage
-1 takes the context as stage 2 leaves it.
+beat reads and writes only its own class's context, in stages 1 and 2,
+with the context forward above.
 
 A beat is checked in stage 1 against its context: TKEEP all ones on a beat
 that is not last and contiguous from byte 0 on a last beat, the byte count
@@ -902,6 +912,47 @@ XOFF for a class is set at the end of the cycle whose take first uses its
 headroom and goes to the pin from that register. The block's own delay is
 therefore 3 cycles from the crossing beat on ``s_axis`` to XOFF on the
 pin.
+
+Protocol model
+--------------
+
+The buffer pipeline (allocation, write, enqueue, two reads, head advance,
+discard walker, free) is model-checked cycle by cycle in rumur
+(``model/tm_buf.m``, run by ``make tm-model``) at the smallest size at
+which its requests collide. The model's findings and the rules it decided
+are taken into this design as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Model
+     - This design
+   * - T1, a beat of a class in stage 1 reads a stale context while the
+       class's previous beat is in stage 2
+     - The context forward above.
+   * - A cell freed in cycle t can be allocated from t + 1, and a take and
+       frees in one bank in one cycle all apply
+     - The same.
+   * - Banks at the cap are used when no bank below it has a free cell
+     - The same (rule 3), after rule 2.
+   * - A port's next read issues in the cycle after the return that names
+       it
+     - The same: it is granted in the return cycle and requested in the
+       next.
+   * - An enqueue and a return on one queue in one cycle both apply
+     - The same.
+   * - A cell counts toward its bank's cap from its allocation until its
+       beat leaves stage 2
+     - A cell counts from its allocation until it stops being reserved. A
+       queue's tail written by a first beat stays counted until its packet
+       is enqueued, so the design's counts are never lower than the
+       model's.
+   * - Cut packets join one discard chain with its own empty tail cell,
+       linked by the cut beat's write slot (73 reserved cells)
+     - The design keeps a FIFO of up to 16 cut chains and writes nothing
+       for a cut (72 reserved cells). The model's results on cut cells hold
+       for its chain form only.
 
 Reset
 -----

@@ -3,12 +3,14 @@ Traffic manager design review
 
 The traffic manager's plan was reviewed before any design work by a
 reviewer who had only the requirements and the plan. Each finding was
-worked as a concrete case through the plan and then fixed in it. The table
-keeps the failing case, its severity, the fix and the test or run that
-covers it. Unit tests run as ``make tmunit-NAME``, top-level tests as
-``make tmtop-NAME`` and the buffer pipeline model as ``make tm-model``. No
-traffic manager test exists yet. Every test named below is planned, and
-each will join ``TM_TESTS`` or ``TM_TOP_TESTS`` in ``tm.mk`` when it lands.
+worked as a concrete case through the plan and then fixed in it. The
+buffer pipeline's protocol model found one more fault, which the ingress
+as built already avoids. The tables keep the failing case, its severity,
+the fix and the test or run that covers it. Unit tests run as ``make
+tmunit-NAME``, top-level tests as ``make tmtop-NAME`` and the buffer
+pipeline model as ``make tm-model``. No traffic manager test exists yet.
+Every test named below is planned, and each will join ``TM_TESTS`` or
+``TM_TOP_TESTS`` in ``tm.mk`` when it lands.
 
 Plan review
 -----------
@@ -32,10 +34,11 @@ Plan review
        has the same hazard on the read side.
      - high
      - Two forwards. A first beat takes the tail allocated by its queue's
-       last beat still in the pipeline (in the ingress). A port that
-       starts its next packet in the cycle its last read returns takes the
-       returned NEXT as the head and a count without the finished packet
-       (in the scheduler). Both are in the buffer pipeline model.
+       last beat still in the pipeline (in the ingress). A port's proposal
+       counts the queue it is reading without the packet being read, and
+       the port commits in the cycle after its last read returns, when the
+       head has moved (in the scheduler). Both are in the buffer pipeline
+       model.
      - ``tmunit-in``, ``tmtop-b2b_one_beat``, ``tmtop-rechoose_on_return``,
        ``tm-model``
    * - 2
@@ -92,3 +95,29 @@ Plan review
        at the MAC, so the MACs' transmit paths are reset with the block.
      - ``tmtop-reset_mid_packet`` (every class mid-packet, and an access
        in the first cycle after reset)
+
+Protocol model
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by (planned)
+   * - T1
+     - A two-beat packet of class 0. In cycle 2 its first beat is in stage
+       2, takes cell 3 and opens the context, while its second beat in
+       stage 1 still reads the idle context. In cycle 3 the second beat is
+       taken as a new first beat and fills the queue's tail cell again,
+       and cell 3 is lost.
+     - high
+     - A beat in stage 1 takes its class's context as stage 2 writes it in
+       the same cycle (the context forward in the traffic manager
+       architecture).
+     - ``tmunit-in``, ``tmtop-tm_model_t1_stale_context`` (a two-beat
+       packet, then packets of one class on consecutive cycles),
+       ``tm-model``

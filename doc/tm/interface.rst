@@ -430,10 +430,11 @@ means unshaped: the bucket is held full and never charged.
 Each port forms a proposal, the queue it would start next, in every
 cycle, from the candidates of the cycle before. The queue whose packet the
 port is reading counts as a candidate only if it holds a second complete
-packet. The port commits its proposal when it has no packet chosen, or in
-the cycle its current packet's last cell returns, and in either case only
-while its output FIFO holds fewer than 3 cells. Pause, shaper and deficit
-state are thus sampled two cycles before the commit. A commit is never
+packet. A port with no packet in progress commits its proposal while its
+output FIFO holds fewer than 3 cells. A port whose packet's last cell
+returns in a cycle has no packet in progress from the next cycle. The
+registered ``pause`` is thus sampled two cycles before the commit, and
+shaper and deficit state one cycle before. A commit is never
 undone: a packet once chosen is sent even if its class is paused or its
 shaper runs dry before its first beat.
 
@@ -507,9 +508,9 @@ the read of its next cell in flight.
   after it. The rule covers W up to 10, and W is 9.
 * Pause. A port commits only while it holds fewer than 3 cells, so at
   most 16 beats are ahead of a new packet. The last packet of a class that
-  can be committed after its pause is sampled high in cycle P is committed
-  in P + 1, and presents its first beat at most 6 + 2W cycles after P (24
-  at W = 9), or after the 16 beats ahead of it. Both are within 32.
+  can be committed after its pause is sampled high at edge P is committed
+  in cycle P + 2, and presents its first beat at most 7 + 2W cycles after
+  P (25 at W = 9), or after the 16 beats ahead of it. Both are within 32.
 * Latency. With nothing else in the block, a packet's first port beat is
   in cycle 11 after its last ingress beat (see Latency), within 12.
 
@@ -807,10 +808,10 @@ accept either order.
    * - An enqueue and the return of a packet's last read on one queue
      - Both apply. The packet count is unchanged and the head moves to
        the next packet.
-   * - A commit in the cycle that the port's last read returns, on the
-       same queue
-     - The commit sees the queue without the packet just finished, and
-       the new packet is read from the returned cell's NEXT.
+   * - A port's last read returns while its queue holds another packet
+     - The port's next commit, one cycle later at the earliest, can take
+       that queue again, and reads the next packet from its first cell.
+       The finished packet is never sent twice.
    * - A pause raised in the two cycles before its class is committed
      - The commit stands and the packet is sent.
    * - Two reads and the write on one bank
