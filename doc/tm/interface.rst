@@ -408,9 +408,10 @@ pointer to the class being served.
    order with wrap, with a deficit above zero is chosen, and the pointer
    moves to it.
 #. If no candidate has a deficit above zero, every DWRR candidate's
-   deficit grows by its class's QUANTUM, and the choice is made again in
-   the next cycle. Each such refill takes a cycle, so a QUANTUM far below
-   the packet sizes can delay a choice by several cycles.
+   deficit grows by its class's QUANTUM, and rules 1 and 2 pick from the
+   grown deficits in the same cycle. Only when none of those is above zero
+   either is the choice made again in the next cycle, so a QUANTUM far
+   below the packet sizes can delay a choice by several cycles.
 
 A class whose queue holds no complete packet at a choice has its deficit
 cleared to zero if it was above zero. A packet's length is known only as
@@ -673,7 +674,7 @@ Control and settings
      - 15:0
      - 2048
      - RW
-     - DWRR quantum in bytes.
+     - DWRR quantum in bytes. Must not be zero.
    * - 0x120 + 4c
      - CLASS_USE[c]
      - 12:0 CELLS, 28:16 HEADROOM
