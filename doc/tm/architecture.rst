@@ -194,10 +194,11 @@ ingress beat in cycle 0.
      - ``tq_ready`` shows the packet. Candidate masks are registered.
    * - 5
      - sch
-     - Strict priority and DWRR choose the port's queue.
+     - Strict priority and DWRR form the port's proposal, registered.
    * - 6
      - sch
-     - Read arbitration. The first cell's read is granted.
+     - The idle port commits its proposal, and the first cell's read is
+       granted.
    * - 7
      - buf
      - ``ts_rd0_*`` or ``ts_rd1_*`` in this cycle. The bank macro samples
@@ -209,7 +210,8 @@ ingress beat in cycle 0.
      - buf, out, sch, qm
      - ``tb_rd*_*`` returns the cell's data, side field and tag. The cell
        is freed. The scheduler grants the next read of the packet from
-       NEXT, or on EOP forms the port's next candidates.
+       NEXT. On EOP the port is idle from the next cycle, and commits its
+       proposal then.
    * - 10
      - out
      - The cell is in the port FIFO. The start rule holds (the packet's
@@ -238,7 +240,7 @@ The unloaded latency from the last ingress beat to the first port beat is
    * - Ingress: cell write, enqueue on the last beat
      - 1
      - 3
-   * - Scheduler: candidates, then queue choice
+   * - Scheduler: candidates, then the proposal
      - 2
      - 4 to 5
    * - Read engine: arbitration, bank read, return register
@@ -256,7 +258,18 @@ short cells. A full cell drains from a port in eight cycles.
 Forwards
 --------
 
-Two forwards are part of the pipeline and of its protocol model.
+Three forwards are part of the pipeline and of its protocol model: the
+plan's two, on the tail and on the count, and the context forward that the
+model found (finding T1 in the design review).
+
+**Context forward, in ``pal_tm_in``.** Two beats of one class in
+consecutive cycles meet in the class context: the first is in stage 2 and
+writes the context at the end of the cycle, while the second reads it in
+stage 1. The second beat takes the context as stage 2 leaves it (state,
+queue, byte count and latched MAX_LEN), and reads the next cell from the
+context in stage 2, after the write. Without this, the second beat of a
+packet would see the context still idle and be taken as a new first beat,
+and the cell the first beat took would be lost.
 
 **Tail forward, in ``pal_tm_in``.** A last beat writes its new tail into
 the tail table at the end of stage 2. A first beat of the same queue in
@@ -270,24 +283,29 @@ the table and needs no forward. Back-to-back one-beat packets on one queue
 therefore fill distinct cells. The same path gives a middle beat the next
 cell that the beat before it took in the same cycle.
 
-**Count forward, in ``pal_tm_sch``.** A port's last read of a packet
-returns in cycle R (``tb_rd*_side`` with EOP). The queue manager moves the
-head to NEXT and decrements the packet count at the end of cycle R, so
-``tq_ready`` of cycle R still counts the packet being finished. When the
-scheduler forms candidates in cycle R, it uses ``tq_ready2`` (two or more
-packets) for the queue of that read instead of ``tq_ready``. The first
-read of the next packet is granted in cycle R + 2 at the earliest and reads
-``tq_head``, which has moved by then. The scheduler never chooses the
-finished packet a second time, and never reads the queue's empty tail as
-a packet.
+**Count forward, in ``pal_tm_sch``.** Each port keeps a proposal, the
+queue it would start next, formed in every cycle from candidates
+registered the cycle before, and registered itself. A port whose packet's
+last read returns in cycle R (``tb_rd*_side`` with EOP) is idle from cycle
+R + 1, and an idle port commits its proposal and has its first read
+granted in the same cycle. The queue manager decrements the packet count
+only at the end of cycle R, and a proposal formed from candidates of
+cycles up to R would still count the finished packet. While a port reads a
+packet of queue q, its candidates therefore use ``tq_ready2`` for q (two
+or more packets), so the proposal never counts the packet being read. The
+commit reads ``tq_head``, which has moved to NEXT by cycle R + 1, so the
+returned pointer needs no forward. The scheduler never starts the finished
+packet a second time, and never reads the queue's empty tail as a packet.
 
 Allocation and the write-run bound
 ----------------------------------
 
-The allocator presents one free cell in every cycle, ``tb_alloc_cell``,
-registered and recomputed in every cycle from the state of the cycle
-before. A take in a cycle uses the cell of that cycle and removes it from
-the free bitmap at the end of the cycle. The cell is picked as follows:
+The allocator offers one free cell in every cycle, ``tb_alloc_cell``. It is
+decoded in the cycle from registers of the buffer: each bank's lowest free
+row, the reserved counts, the round-robin pointer and the bank written in
+the cycle (``ti_wr_bank_s2`` of the cycle before, registered). A take uses
+the cell of its cycle and removes it from the free bitmap at the end of
+the cycle. The cell is picked as follows:
 
 #. From the next bank in round-robin order after the bank of the last take
    that has a free cell, fewer than 5 reserved cells, and is not the bank
@@ -297,29 +315,28 @@ the free bitmap at the end of the cycle. The cell is picked as follows:
 #. If there is still none, the next bank that has a free cell, past the
    cap. A packet is never cut while the buffer has a free cell.
 
-Within the bank the lowest free row is taken, found by ``pal_ffs`` over
-the bank's 256-bit bitmap. The pick registered at the end of a cycle must
-exclude a cell taken in that cycle, because rules 2 and 3 can pick the same
-bank twice in a row.
+Within the bank the lowest free row is taken. Each bank's bitmap keeps its
+lowest free row in a register, updated at the end of every cycle for the
+take and the frees of that cycle, so a cell freed in a cycle is offered
+from the next cycle on.
 
 A run of writes to one bank b on consecutive cycles is bounded as long as
-some other bank is eligible in rule 1 in every cycle of the run. A cell
-taken in cycle t is written in cycle t + 2 at the earliest, and no cell of
-b is taken in a cycle that writes b. Every cell written in the run was
-therefore reserved before the run began, so the run is no longer than b's
-reserved cells at its start, at most 5. The ingress never writes on the
-beat that is cut, dropped or aborted, so a cut never makes a tail writable
-again inside a run.
+rule 1 finds a bank in every cycle of the run. A cell taken in cycle t is
+written in cycle t + 2 at the earliest, and rule 1 takes no cell of b in a
+cycle that writes b. Every cell written in the run was therefore reserved
+before the run began, so the run is no longer than b's reserved cells at
+its start, at most 5 unless rule 3 took b past the cap earlier. The
+ingress never writes on the beat that is cut, dropped or aborted, so a cut
+never makes a tail writable again inside a run.
 
 At most 72 cells are reserved, and 15 banks at the cap would hold 75, so
-at least two banks are always below the cap. Rule 1 fails for every bank
-other than b only when those banks have no free cell, that is when all 256
-cells of a bank below the cap are in use. Then rule 2 or 3 applies, and a
-run of writes to b is bounded by b's reserved cells at the start of the run
-(at most 72) while another bank has a free cell, and by nothing else when
-b is the only bank with a free cell. The port FIFO is sized for runs of 5,
-so in that state a port can see a gap inside a frame. The interface
-specification states this limit.
+at least two banks are always below the cap. Rule 1 fails only when every
+bank below the cap other than b has no free cell, that is when all 256
+cells of such a bank are in use. Rule 2 can then refill b during its own
+run, and the run has no bound. Rule 3 leaves a bank with more than 5
+reserved cells until they are written, and its runs can be that long. The
+port FIFO is sized for runs of 5, so in these states a port can see a gap
+inside a frame. The interface specification states this limit.
 
 Read engine
 -----------
@@ -347,20 +364,23 @@ Discard walker
 
 A cut packet's first cell stays as its queue's tail. Its other cells form a
 chain from its second cell to its unwritten next cell, and the ingress
-hands that chain (first cell, last cell, cells, queue) to the walker. The
-walker holds up to 16 chains. It reads the side field of each written cell
-in a read slot that the engine left free, and frees the cell when the read
-returns. The last cell of a chain was never written, so it is freed
-without a read. The walker forms its request in the cycle of the request,
-from the engine's registered requests and the cycle's write, so it takes
-only a bank that neither uses.
+hands that chain (first cell, last cell, cells, queue) to the walker with
+``ti_cut_*_s3``. The chain's unwritten last cell is freed at the handover,
+on ``tb_free2`` one cycle after ``ti_cut_valid_s3``. The written cells, if
+any, join a FIFO of up to 16 chains. The walker walks two chains at once,
+alternating their reads, so a read in every cycle hides the read latency.
+It reads the side field of each written cell in a read slot that the
+engine left free, in a bank that neither the granted reads nor the write
+of that cycle use, and frees the cell on ``tb_free0`` or ``tb_free1`` when
+the read returns.
 
 Every chain of k written cells took k + 2 beats of its class, so the
-walker's work grows by less than one read per cycle. While the walker holds
+walker's work grows by less than one read per cycle. While the FIFO holds
 8 or more chains, ``tb_walk_urgent`` is high and the engine leaves the
-second slot to it unless a low port needs it. Sixteen chains have not been
-shown to be enough in every case. The walker's bound checker asserts that
-the chain FIFO never overflows, and the tests that cut packets at the full
+second slot to the walker unless a low port needs it. The FIFO has no
+back-pressure toward the ingress, and sixteen chains have not been shown
+to be enough in every case. The walker's bound checker must assert that
+the FIFO never overflows, and the tests that cut packets at the full
 ingress rate check it.
 
 Port output
@@ -382,17 +402,20 @@ of the packet, presented in cycle s + 17, so the start rule covers W up to
 10 cycles, and W is 9. From the third cell on, the FIFO fills as long as
 the read engine reads a port's cells faster than one per eight cycles.
 
-A port chooses its next packet when its current packet's last cell has
-returned and ``to_choose`` is high, so at most 16 beats are ahead of the
-new packet. The scheduler registers ``pause`` and forms candidates from
-that register, so a class whose pause is sampled high in cycle P can still
-be chosen by candidates formed in cycle P. That packet's first cell is
-requested in cycle P + 3 and returns in P + 5 at the earliest, the start
-rule holds in P + 6, and its first beat is presented in P + 7. With a
-delay of W on both of its first reads it starts in cycle P + 7 + 2W, 25
-cycles at W = 9, or after the 16 beats ahead of it, whichever is later.
-Both are within the pause bound of 32 cycles while ``m_axis_tready`` stays
-high.
+An idle port commits its proposal only while ``to_choose`` is high, so at
+most 16 beats are ahead of the new packet. The scheduler registers
+``pause``, registers the candidates formed from it and registers the
+proposal, so a class whose pause is sampled high at edge P can still be
+committed in cycle P + 2. That packet's first read is requested in cycle
+P + 3 and returns in P + 5, the second read is requested in P + 6, the
+start rule holds then, and the first beat is presented in P + 7. With a
+delay of W on both reads it starts in cycle P + 7 + 2W, 25 cycles at
+W = 9, or after the 16 beats ahead of it, whichever is later. Both are
+within the pause bound of 32 cycles while ``m_axis_tready`` stays high.
+
+A port commits in the cycle after its last read returns, so a two-cell
+packet takes seven cycles from its first request to the next packet's
+first request, against the nine beats it needs on the port.
 
 Signals between units
 ---------------------
@@ -435,9 +458,10 @@ Ingress
    * - ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``
      - buf, sch
      - 1, 4
-     - The bank written in the next cycle. Raised for every beat in
-       stage 2 that may write, before the admission answer is known, so it
-       may name a bank that is then not written.
+     - The bank written in the next cycle, decoded from stage 2
+       registers. Raised for every beat in stage 2 that asked admission,
+       before the answer is known, so it may name a bank that is then not
+       written.
    * - ``ti_wr_valid_s3``
      - buf
      - 1
@@ -539,7 +563,11 @@ Admission and accounting
      - in
      - 1
      - The answer to ``ti_adm_valid_s1`` of the cycle before. Exactly one
-       cycle after every request.
+       cycle after every request. Decoded in stage 2 from the registered
+       request and registered open flags (MU below MIN, SU below T, HU
+       below HEADROOM, QM below MIN, QS below T, SHARED_USED below SHARED).
+       The flags are formed from the counts after each cycle's charge and
+       frees, so an answer sees every earlier charge and free.
    * - ``ta_ans_s2``
      - in
      - 2
@@ -577,14 +605,15 @@ Cell buffer
      - Width
      - Meaning and timing
    * - ``tb_alloc_valid``
-     - in, adm
+     - adm
      - 1
      - A free cell is offered. Low only when the buffer has no free cell.
+       Decoded in the cycle from registers, as ``tb_alloc_cell``.
    * - ``tb_alloc_cell``
      - in
      - 12
-     - The offered cell, recomputed in every cycle. A take in a cycle
-       takes the value of that cycle.
+     - The offered cell. A take in a cycle takes the value of that
+       cycle.
    * - ``tb_rd0_valid``, ``tb_rd1_valid``
      - sch, qm, out
      - 1 each
@@ -804,7 +833,7 @@ tables above and at the block's ports.
      - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``,
        ``s_axis_tlast``, ``s_axis_tid``, ``s_axis_tdest``,
        ``s_axis_tuser``, ``ta_ans_valid_s2``, ``ta_ans_s2``,
-       ``tb_alloc_valid``, ``tb_alloc_cell``, ``tr_max_len``,
+       ``tb_alloc_cell``, ``tr_max_len``,
        ``tr_lossless``
      - ``s_axis_tready``, ``ti_adm_*_s1``, ``ti_alloc_take_s2``,
        ``ti_wr_bank_valid_s2``, ``ti_wr_bank_s2``, ``ti_wr_*_s3``,
@@ -859,9 +888,8 @@ Ingress
 The ingress keeps one context per class: open, discarding, queue, next
 cell, byte count, the packet's first and second cells, its cell count and
 its latched MAX_LEN. Beats of different classes interleave freely, and each
-beat reads and writes only its own class's context, in stages 1 and 2.
-Two beats of one class in consecutive cycles meet in the context, so stage
-1 takes the context as stage 2 leaves it.
+beat reads and writes only its own class's context, in stages 1 and 2,
+with the context forward above.
 
 A beat is checked in stage 1 against its context: TKEEP all ones on a beat
 that is not last and contiguous from byte 0 on a last beat, the byte count
@@ -884,6 +912,47 @@ XOFF for a class is set at the end of the cycle whose take first uses its
 headroom and goes to the pin from that register. The block's own delay is
 therefore 3 cycles from the crossing beat on ``s_axis`` to XOFF on the
 pin.
+
+Protocol model
+--------------
+
+The buffer pipeline (allocation, write, enqueue, two reads, head advance,
+discard walker, free) is model-checked cycle by cycle in rumur
+(``model/tm_buf.m``, run by ``make tm-model``) at the smallest size at
+which its requests collide. The model's findings and the rules it decided
+are taken into this design as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Model
+     - This design
+   * - T1, a beat of a class in stage 1 reads a stale context while the
+       class's previous beat is in stage 2
+     - The context forward above.
+   * - A cell freed in cycle t can be allocated from t + 1, and a take and
+       frees in one bank in one cycle all apply
+     - The same.
+   * - Banks at the cap are used when no bank below it has a free cell
+     - The same (rule 3), after rule 2.
+   * - A port's next read issues in the cycle after the return that names
+       it
+     - The same: it is granted in the return cycle and requested in the
+       next.
+   * - An enqueue and a return on one queue in one cycle both apply
+     - The same.
+   * - A cell counts toward its bank's cap from its allocation until its
+       beat leaves stage 2
+     - A cell counts from its allocation until it stops being reserved. A
+       queue's tail written by a first beat stays counted until its packet
+       is enqueued, so the design's counts are never lower than the
+       model's.
+   * - Cut packets join one discard chain with its own empty tail cell,
+       linked by the cut beat's write slot (73 reserved cells)
+     - The design keeps a FIFO of up to 16 cut chains and writes nothing
+       for a cut (72 reserved cells). The model's results on cut cells hold
+       for its chain form only.
 
 Reset
 -----
