@@ -101,6 +101,7 @@ module pal_tm_sch_port (
   reg signed [DEFICIT_W-1:0] deficit[0:CLASSES-1];
   reg [CLASS_W-1:0] pointer;
   wire [CLASSES-1:0] positive;
+  wire [CLASSES-1:0] refill_positive;
   wire [CLASSES-1:0] dwrr_cand;
   wire [CLASSES-1:0] eligible;
   wire [CLASSES-1:0] sp_cand;
@@ -108,12 +109,20 @@ module pal_tm_sch_port (
   generate
     for (c = 0; c < CLASSES; c = c + 1) begin : g_positive
       assign positive[c] = deficit[c] > DEFICIT_ZERO;
+      assign refill_positive[c] = (deficit[c] + $signed(
+          {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum[c*QUANTUM_W+:QUANTUM_W]}
+      )) > DEFICIT_ZERO;
     end
   endgenerate
 
   assign sp_cand   = cand & sp;
   assign dwrr_cand = cand & ~sp;
-  assign eligible  = dwrr_cand & positive;
+
+  // Refill in the cycle that finds no candidate above zero, and choose from
+  // the grown deficits at once
+  wire refill;
+  assign refill   = port_tokens && !(|sp_cand) && !(|(dwrr_cand & positive)) && (|dwrr_cand);
+  assign eligible = dwrr_cand & (refill ? refill_positive : positive);
 
   // Pick the highest strict-priority class
   reg sp_found;
@@ -146,10 +155,6 @@ module pal_tm_sch_port (
       end
     end
   end
-
-  // Refill when every DWRR candidate has spent its deficit
-  wire refill;
-  assign refill = port_tokens && !sp_found && !dwrr_found && (|dwrr_cand);
 
   // Proposal for the next commit
   reg prop_valid;
