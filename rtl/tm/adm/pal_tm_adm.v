@@ -240,22 +240,37 @@ module pal_tm_adm (
   endgenerate
 
   // Sum the shared cells returned this cycle
-  reg [CNT_W-1:0] shared_returned;
+  // At most three cells are freed in a cycle, so two bits hold the sum
+  reg [1:0] shared_returned;
   integer k;
 
   always @(*) begin
-    shared_returned = {CNT_W{1'b0}};
+    shared_returned = 2'd0;
     for (k = 0; k < CLASSES; k = k + 1)
-    shared_returned = shared_returned + {{(CNT_W - 2) {1'b0}}, class_shared_dec[k*2+:2]};
-    for (k = 0; k < QUEUES; k = k + 1)
-    shared_returned = shared_returned + {{(CNT_W - 2) {1'b0}}, queue_shared_dec[k*2+:2]};
+    shared_returned = shared_returned + class_shared_dec[k*2+:2];
+    for (k = 0; k < QUEUES; k = k + 1) shared_returned = shared_returned + queue_shared_dec[k*2+:2];
   end
 
-  // Shared pool use and its open flag, the charge selecting late
   wire [CNT_W-1:0] pool_freed;
   wire [CNT_W-1:0] pool_charged;
-  assign pool_freed   = ta_shared_used - shared_returned;
+  assign pool_freed   = ta_shared_used - {{(CNT_W - 2) {1'b0}}, shared_returned};
   assign pool_charged = pool_freed + ONE;
+
+  // Compare the pool with SHARED for every return count up to three, so that
+  // the sum of returns only selects. Use below SHARED after r returns is
+  // use below SHARED + r.
+  localparam RETURNS = 4;
+  wire [RETURNS-1:0] open_freed;
+  wire [RETURNS-1:0] open_charged;
+  genvar r;
+  generate
+    for (r = 0; r < RETURNS; r = r + 1) begin : g_return
+      wire [CNT_W:0] limit;
+      assign limit = {1'b0, tr_shared} + r;
+      assign open_freed[r] = {1'b0, ta_shared_used} < limit;
+      assign open_charged[r] = {1'b0, ta_shared_used} + {{CNT_W{1'b0}}, 1'b1} < limit;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,10 +278,10 @@ module pal_tm_adm (
       pool_open <= 1'b0;
     end else if (charge && to_shared) begin
       ta_shared_used <= pool_charged;
-      pool_open <= pool_charged < tr_shared;
+      pool_open <= open_charged[shared_returned];
     end else begin
       ta_shared_used <= pool_freed;
-      pool_open <= pool_freed < tr_shared;
+      pool_open <= open_freed[shared_returned];
     end
   end
 

@@ -164,11 +164,16 @@ module pal_tm_buf_alloc (
         end
       end
 
+      // Form both outcomes of the take ahead of the late pick
+      wire [RSV_W-1:0] kept;
+      wire [RSV_W-1:0] bumped;
+      assign kept   = reserved[g] - {{(RSV_W - 2) {1'b0}}, released};
+      assign bumped = kept + {{(RSV_W - 1) {1'b0}}, 1'b1};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) reserved[g] <= RSV_AT_RESET;
-        else
-          reserved[g] <= reserved[g] + {{(RSV_W - 1) {1'b0}}, take_now && (pick_bank == g[BANK_W-1:0])}
-            - {{(RSV_W - 2) {1'b0}}, released};
+        else if (take_now && (pick_bank == g[BANK_W-1:0])) reserved[g] <= bumped;
+        else reserved[g] <= kept;
       end
     end
   endgenerate
