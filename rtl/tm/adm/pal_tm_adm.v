@@ -251,17 +251,14 @@ module pal_tm_adm (
     for (k = 0; k < QUEUES; k = k + 1) shared_returned = shared_returned + queue_shared_dec[k*2+:2];
   end
 
-  wire [CNT_W-1:0] pool_freed;
-  wire [CNT_W-1:0] pool_charged;
-  assign pool_freed   = ta_shared_used - {{(CNT_W - 2) {1'b0}}, shared_returned};
-  assign pool_charged = pool_freed + ONE;
-
-  // Compare the pool with SHARED for every return count up to three, so that
-  // the sum of returns only selects. Use below SHARED after r returns is
-  // use below SHARED + r.
+  // Compare the pool with SHARED, and form its next value, for every return
+  // count up to three, so that the sum of returns only selects. Use below
+  // SHARED after r returns is use below SHARED + r.
   localparam RETURNS = 4;
   wire [RETURNS-1:0] open_freed;
   wire [RETURNS-1:0] open_charged;
+  wire [RETURNS*CNT_W-1:0] pool_freed;
+  wire [RETURNS*CNT_W-1:0] pool_charged;
   genvar r;
   generate
     for (r = 0; r < RETURNS; r = r + 1) begin : g_return
@@ -269,6 +266,8 @@ module pal_tm_adm (
       assign limit = {1'b0, tr_shared} + r;
       assign open_freed[r] = {1'b0, ta_shared_used} < limit;
       assign open_charged[r] = {1'b0, ta_shared_used} + {{CNT_W{1'b0}}, 1'b1} < limit;
+      assign pool_freed[r*CNT_W+:CNT_W] = ta_shared_used - r;
+      assign pool_charged[r*CNT_W+:CNT_W] = ta_shared_used + ONE - r;
     end
   endgenerate
 
@@ -277,10 +276,10 @@ module pal_tm_adm (
       ta_shared_used <= {CNT_W{1'b0}};
       pool_open <= 1'b0;
     end else if (charge && to_shared) begin
-      ta_shared_used <= pool_charged;
+      ta_shared_used <= pool_charged[shared_returned*CNT_W+:CNT_W];
       pool_open <= open_charged[shared_returned];
     end else begin
-      ta_shared_used <= pool_freed;
+      ta_shared_used <= pool_freed[shared_returned*CNT_W+:CNT_W];
       pool_open <= open_freed[shared_returned];
     end
   end
