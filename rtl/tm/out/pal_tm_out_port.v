@@ -96,7 +96,7 @@ module pal_tm_out_port (
   assign beat_is_last = (beat == head_last_beat);
 
   // Start a packet only when it cannot run dry, given the read engine's delay
-  assign start_ok = head_eop || (count > COUNT_ONE) || in_flight;
+  assign start_ok = head_eop || (count > COUNT_ONE) || in_flight || issue;
 
   assign load = head_valid && (in_packet || start_ok) && (!m_axis_tvalid || m_axis_tready);
   assign pop = load && beat_is_last;
