@@ -328,16 +328,17 @@ Link control
        completed. The units report what they held on ``ft_buffered``,
        ``fr_unacked`` and ``fq_held`` in the cycle of the pulse.
    * - ``fk_linkup``
-     - rpl, rx
+     - rx
      - 1
-     - Pulse: the link came back up after a retrain. The replay controller
-       goes back to the oldest unacked flit without counting it, and the
-       receive sequencer empties its NAK queue.
+     - Pulse: the link came back up after a retrain. The receive sequencer
+       empties its NAK queue.
    * - ``fk_retrain_start``
      - rpl
      - 1
      - Pulse: the link entered RETRAIN, on a request or on a fall of
-       ``phy_link_up``. The failed-replay count is cleared.
+       ``phy_link_up``. The failed-replay count is cleared, and the replay
+       controller goes back to the oldest unacked flit without counting
+       it.
    * - ``fk_send_init``, ``fk_send_init_ack``
      - enc
      - 1 each
@@ -401,6 +402,13 @@ end of the head range is kept in a register beside its first number and
 count, because a trim moves only the first number, and the test of whether
 an ack passes the range then needs no trim.
 
+The go-back that follows a retrain starts with ``fk_retrain_start``, not at
+link-up. Nothing is taken and no ack is used while the link is not ACTIVE,
+so the oldest unacked flit stays presented through the training and the
+encoder binds it at the first boundary in ACTIVE, ahead of a new flit that
+waits in the input buffer. Starting the go-back at link-up instead would
+present the flit one cycle too late for that boundary.
+
 Synthesis of the unit alone (``make flsynth-rpl``) meets 400 MHz at the
 ASAP7 slow corner with the bridge's constraints. The unit has not been
 laid out.
@@ -442,7 +450,7 @@ tables above and at the block's ports.
        ``ft_beat_seq``, ``ft_beat_data``, ``ft_buffered``,
        ``ft_ev_framing``
    * - ``pal_fl_rpl``
-     - ``fk_active``, ``fk_flush``, ``fk_linkup``, ``fk_retrain_start``,
+     - ``fk_active``, ``fk_flush``, ``fk_retrain_start``,
        ``fk_replay_timer``, ``fk_retrain_thresh``, ``ft_new_seq``,
        ``ft_new_share``, ``ft_beat_valid``, ``ft_beat_idx``,
        ``ft_beat_seq``, ``ft_beat_data``, ``fe_new_take``,

@@ -555,12 +555,15 @@ back starts on:
 * a used go-back NAK (counts GNAK_RCVD);
 * expiry of the replay timer (counts TIMER_REWIND);
 * a selective NAK that finds the FIFO full;
-* link-up after a retrain.
+* the start of a retrain, in the cycle the block enters RETRAIN.
 
 A go-back takes effect at the first boundary after the cycle in which it
-starts. The go-back at link-up starts in the first ACTIVE cycle, so a new
-flit that is ready at a boundary in that cycle leaves ahead of the
-replayed flits.
+starts. The go-back of a retrain waits through the training, because no
+flit is bound outside ACTIVE. After link-up, the first flit the block sends
+is therefore the oldest unacked flit, bound at the first boundary in
+ACTIVE, and every unacked flit is replayed before any new flit leaves. A
+new flit that is waiting in the input buffer never leads. With nothing
+unacked, new flits leave from the first boundary.
 
 A go-back with nothing unacked moves nothing. While a go-back runs, the
 replay pointer moves up to ``oldest`` whenever an ack passes it, and a
@@ -578,7 +581,7 @@ REPLAY_TIMER cycles since its last restart it expires and starts a
 go-back. A used go-back NAK and an expiry in the same cycle make one
 go-back, counted in GNAK_RCVD only.
 
-Every go-back with something unacked, except the one at link-up after a
+Every go-back with something unacked, except the one at the start of a
 retrain, adds one to the failed-replay count (STATUS.REWINDS, stops at
 255). The count is cleared by ack progress and when a retrain starts, and
 it is held at zero while nothing transmitted is unacked, so a block that
@@ -871,10 +874,11 @@ for a fifth fails the link.
 
 The block returns to ACTIVE at the first edge that samples
 ``phy_link_up`` high, ``phy_retrain_req`` low and ``phy_retrain_ack`` low
-after it has seen ``phy_link_up`` low in RETRAIN. The sender goes back to
-``oldest`` without counting a failed replay and empties its selective
-FIFO, the receiver empties its NAK queue and keeps E, D, H and its
-bitmap, and the replay and hole timers restart. The first replayed flit
+after it has seen ``phy_link_up`` low in RETRAIN. The sender has gone back
+to ``oldest`` at the start of the retrain, without counting a failed
+replay, and has emptied its selective FIFO, so its first flit after
+link-up is the oldest unacked one. The receiver empties its NAK queue and
+keeps E, D, H and its bitmap, and the replay and hole timers restart. The first replayed flit
 leaves within 8 cycles of the edge that samples ``phy_link_up`` high.
 Flits in the input buffer stay there, and delivery goes on during the
 retrain.
@@ -1254,9 +1258,10 @@ follows. Where the order is free, a test must accept either order.
      - The pointer moves up to ``oldest``. A replayed flit already bound
        is sent.
    * - Retrain during a replay
-     - The flit on the wire finishes or is lost with the link. At link-up
-       the sender goes back to ``oldest`` without counting it, and the
-       selective FIFO is emptied.
+     - The flit on the wire finishes or is lost with the link. When the
+       retrain starts, the sender goes back to ``oldest`` without counting
+       it and empties the selective FIFO. After link-up the go-back takes
+       the first boundary.
    * - Link-up fall and retrain request
      - One retrain.
    * - Flush with flits in the input buffer

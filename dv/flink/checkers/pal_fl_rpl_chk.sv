@@ -33,7 +33,6 @@ module pal_fl_rpl_chk #(
     input logic [SEQ_W-1:0] fr_next_tx,
     input logic fr_retrain_req,
     input logic [7:0] fr_rewinds,
-    input logic retrain,
     input logic gb_act,
     input logic tr_valid,
     input logic [SEQ_W-1:0] cand_seq,
@@ -118,8 +117,16 @@ module pal_fl_rpl_chk #(
 
   a_replay_cand :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fr_rpl_valid |-> !retrain && (gb_act || tr_valid) && fr_rpl_seq == cand_seq)
+      fr_rpl_valid |-> (gb_act || tr_valid) && fr_rpl_seq == cand_seq)
   else $error("rpl: presented flit %0d is not the candidate %0d", fr_rpl_seq, cand_seq);
+
+  // A retrain start goes back to the oldest unacked flit and presents it
+  // from the next cycle, ready for the first boundary after link-up
+  a_retrain_goback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fk_retrain_start && !fk_flush && !fe_new_take |=>
+      fr_rpl_valid == (fr_unacked != 0) && (!fr_rpl_valid || fr_rpl_seq == fr_oldest))
+  else $error("rpl: flit %0d presented after a retrain start, oldest %0d", fr_rpl_seq, fr_oldest);
 
   // The window never exceeds the replay buffer
   a_unacked :
@@ -207,7 +214,6 @@ bind pal_fl_rpl pal_fl_rpl_chk #(
     .fr_next_tx(fr_next_tx),
     .fr_retrain_req(fr_retrain_req),
     .fr_rewinds(fr_rewinds),
-    .retrain(retrain_q),
     .gb_act(gb_act),
     .tr_valid(tr_valid),
     .cand_seq(cand_seq),

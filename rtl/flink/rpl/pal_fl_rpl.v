@@ -5,7 +5,6 @@ module pal_fl_rpl (
     rst_n,
     fk_active,
     fk_flush,
-    fk_linkup,
     fk_retrain_start,
     fk_replay_timer,
     fk_retrain_thresh,
@@ -66,7 +65,6 @@ module pal_fl_rpl (
   // Link control and registers
   input wire fk_active;
   input wire fk_flush;
-  input wire fk_linkup;
   input wire fk_retrain_start;
   input wire [PAL_FL_TIMER_W-1:0] fk_replay_timer;
   input wire [PAL_FL_THRESH_W-1:0] fk_retrain_thresh;
@@ -133,8 +131,7 @@ module pal_fl_rpl (
   reg [QADDR_W-1:0] rest_wr_q;
   reg [QADDR_W:0] rest_cnt_q;
 
-  // Retrain hold, timer and failed-replay count
-  reg retrain_q;
+  // Timer and failed-replay count
   reg active_q;
   reg [PAL_FL_TIMER_W-1:0] timer_q;
   reg [PAL_FL_THRESH_W-1:0] fails_q;
@@ -262,8 +259,10 @@ module pal_fl_rpl (
   assign timer_inc = {1'b0, timer_q} + 1'b1;
   assign timer_hit = timer_run && !ack_ok && !gnak && (timer_inc >= {1'b0, fk_replay_timer});
 
-  // Go-backs; the one at link-up is not counted
-  assign rewind = (gnak || timer_hit || snak_over || fk_linkup) && !fk_flush;
+  // Go back when a retrain starts, without counting it. No flit is taken and
+  // no ack is used in RETRAIN, so the oldest unacked flit is presented
+  // through training and takes the first boundary in ACTIVE.
+  assign rewind = (gnak || timer_hit || snak_over || fk_retrain_start) && !fk_flush;
   assign counted = gnak || timer_hit || snak_over;
   assign gb_live = oldest_nxt != next_q;
   assign snak_push = snak && !q_full && !rewind;
@@ -420,17 +419,14 @@ module pal_fl_rpl (
     if (push_rest && !rewind && !fk_flush) rest_q[rest_wr_q] <= push_data;
   end
 
-  // Retrain hold, replay timer and failed-replay count
+  // Replay timer and failed-replay count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retrain_q <= 1'b0;
       active_q <= 1'b0;
       timer_q <= {PAL_FL_TIMER_W{1'b0}};
       fails_q <= {PAL_FL_THRESH_W{1'b0}};
       fr_retrain_req <= 1'b0;
     end else begin
-      if (fk_flush || fk_linkup) retrain_q <= 1'b0;
-      else if (fk_retrain_start) retrain_q <= 1'b1;
       active_q <= fk_active;
       if (!timer_run || ack_ok || rewind) timer_q <= {PAL_FL_TIMER_W{1'b0}};
       else timer_q <= timer_inc[PAL_FL_TIMER_W-1:0];
@@ -467,10 +463,7 @@ module pal_fl_rpl (
     show_stay_seq = cand_seq;
     show_take = 1'b0;
     show_take_seq = cand_seq;
-    if (fk_retrain_start || (retrain_q && !fk_linkup)) begin
-      show_stay_seq = oldest_nxt;
-      show_take_seq = oldest_nxt;
-    end else if (rewind) begin
+    if (rewind) begin
       show_stay = gb_live;
       show_stay_seq = oldest_nxt;
       show_take = gb_live;
@@ -499,7 +492,7 @@ module pal_fl_rpl (
   assign show_nxt  = take_rpl ? show_take : show_stay;
   assign show_seq  = take_rpl ? show_take_seq : show_stay_seq;
 
-  assign share_ren = show_nxt || retrain_q || fk_retrain_start;
+  assign share_ren = show_nxt;
 
   // Presented flit
   always @(posedge clk or negedge rst_n) begin

@@ -163,7 +163,6 @@ module pal_flink (
         .rst_n             (rst_n),
         .fk_active         (fk_active),
         .fk_flush          (fk_flush),
-        .fk_linkup         (fk_linkup),
         .fk_retrain_start  (fk_retrain_start),
         .fk_replay_timer   (fk_replay_timer),
         .fk_retrain_thresh (fk_retrain_thresh),

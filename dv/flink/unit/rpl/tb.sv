@@ -65,7 +65,6 @@ module tb;
       .rst_n(rst_n),
       .fk_active(fk_active),
       .fk_flush(fk_flush),
-      .fk_linkup(fk_linkup),
       .fk_retrain_start(fk_retrain_start),
       .fk_replay_timer(fk_replay_timer),
       .fk_retrain_thresh(fk_retrain_thresh),
@@ -108,7 +107,7 @@ module tb;
   } range_t;
   range_t m_queue[$];
   longint m_oldest, m_next, m_gb_ptr, m_gb_end;
-  bit m_hold, m_active_q;
+  bit m_active_q;
   int m_timer, m_fails;
   bit e_progress, e_snak, e_gnak, e_replayed, e_timer, e_retrain_req;
 
@@ -130,7 +129,7 @@ module tb;
 
   // Inputs as the edge samples them. The ack and NAK of a flit are used in
   // the cycle after the decoder presents them.
-  bit a_active, a_flush, a_linkup, a_rstart, a_new, a_rpl, a_rx, a_rpl_valid;
+  bit a_active, a_flush, a_rstart, a_new, a_rpl, a_rx, a_rpl_valid;
   int a_type, a_nak, a_cnt, a_timer, a_thresh;
   longint a_ack, a_first;
   bit d_rx;
@@ -140,7 +139,7 @@ module tb;
 
   // Stand-in knobs and state
   int p_new, p_take, p_ack, p_snak, p_gnak, p_stale, p_ctrl, p_init, p_flush, window;
-  bit hold_acks, lnk_auto;
+  bit hold_acks, lnk_auto, retrain_now;
   longint last_take, step;
   int gap, retrain_left;
 
@@ -148,7 +147,7 @@ module tb;
   int errors;
   int n_new, n_replayed, n_gb, n_timer, n_snak, n_over, n_gnak, n_progress, n_flush;
   int n_retrain, n_linkup, n_retrain_req, n_wrap, n_full_1, n_full_128, n_trim, n_gap_take;
-  int n_reset, n_ahead, n_linkup_shown, n_pass_gb, n_pass_range;
+  int n_reset, n_ahead, n_linkup_shown, n_linkup_taken, n_pass_gb, n_pass_range;
 
   function automatic bit chance(input int pct);
     return $urandom_range(99, 0) < pct;
@@ -173,7 +172,6 @@ module tb;
     m_next = 0;
     m_gb_ptr = 0;
     m_gb_end = 0;
-    m_hold = 0;
     m_timer = 0;
     m_fails = 0;
     {e_progress, e_snak, e_gnak, e_replayed, e_timer, e_retrain_req} = '0;
@@ -184,7 +182,6 @@ module tb;
   function automatic bit m_cand(output longint seq, output bit from_gb);
     from_gb = 0;
     seq = 0;
-    if (m_hold) return 0;
     if (m_gb_ptr < m_gb_end) begin
       from_gb = 1;
       seq = m_gb_ptr;
@@ -223,7 +220,7 @@ module tb;
     over = snak && full;
     run = a_active && m_active_q && m_oldest != m_next;
     hit = run && !ack_ok && !gnak && (m_timer + 1 >= a_timer);
-    rewind = gnak || hit || over || a_linkup;
+    rewind = gnak || hit || over || a_rstart;
     counted = gnak || hit || over;
 
     // A take steps the source it came from
@@ -234,7 +231,7 @@ module tb;
         m_queue[0].cnt -= int'(cand - m_queue[0].first) + 1;
         m_queue[0].first = cand + 1;
       end
-    end else if (m_queue.size() != 0 && !(m_gb_ptr < m_gb_end) && !m_hold) begin
+    end else if (m_queue.size() != 0 && !(m_gb_ptr < m_gb_end)) begin
       // Trim the head in place
       if (m_queue[0].first < m_oldest) begin
         m_queue[0].cnt -= int'(m_oldest - m_queue[0].first);
@@ -288,9 +285,7 @@ module tb;
     if (a_rstart || m_oldest == m_next) m_fails = 0;
     if (e_retrain_req) n_retrain_req++;
 
-    // Retrain hold and timer
-    if (a_linkup) m_hold = 0;
-    else if (a_rstart) m_hold = 1;
+    // Replay timer
     if (!run || ack_ok || rewind) m_timer = 0;
     else m_timer++;
     m_active_q = a_active;
@@ -338,12 +333,6 @@ module tb;
         fail($sformatf("presented %0d, model %0d", fr_rpl_seq, cand % SEQS));
       else if (fr_rpl_share !== w_share[cand]) fail($sformatf("share of replayed flit %0d", cand));
     end
-    // The oldest unacked flit shows in the cycle after link-up, so that it
-    // can leave at the first boundary
-    if (a_linkup && has) begin
-      if (!fr_rpl_valid) fail($sformatf("flit %0d not presented in the cycle after link-up", cand));
-      else n_linkup_shown++;
-    end
     gap = (has && !fr_rpl_valid) ? gap + 1 : 0;
     if (gap > SHOW_LAT) fail($sformatf("flit %0d due but not presented", cand));
   endtask
@@ -375,12 +364,13 @@ module tb;
     end
     fe_new_take = 0;
     fe_rpl_take = 0;
-    if (step + 1 - last_take < 4 || m_hold || !fk_active) return;
+    if (step + 1 - last_take < 4 || !fk_active) return;
     has = m_cand(cand, from_gb);
     if (fr_rpl_valid) begin
       if (chance(p_take)) begin
         fe_rpl_take = 1;
         last_take   = step + 1;
+        if (fk_linkup) n_linkup_taken++;
         for (int b = 0; b < 4; b++) rpl_beats.push_back('{step + 1 + b, b, cand, w_beat[cand][b]});
         n_replayed++;
       end
@@ -436,6 +426,19 @@ module tb;
     end
   endtask
 
+  // The oldest unacked flit is presented in the first ACTIVE cycle, ahead
+  // of any new flit, so that it can take the first boundary
+  task automatic check_linkup();
+    if (m_oldest == m_next) begin
+      if (fr_rpl_valid) fail($sformatf("flit %0d presented at link-up with nothing unacked", fr_rpl_seq));
+      return;
+    end
+    if (!fr_rpl_valid) fail($sformatf("flit %0d not presented at link-up", m_oldest % SEQS));
+    else if (int'(fr_rpl_seq) != m_oldest % SEQS)
+      fail($sformatf("flit %0d presented at link-up, oldest %0d", fr_rpl_seq, m_oldest % SEQS));
+    else n_linkup_shown++;
+  endtask
+
   // Link control: flushes, and a retrain on request when enabled
   task automatic drive_lnk();
     fk_flush = p_flush != 0 && chance(p_flush);
@@ -447,11 +450,13 @@ module tb;
         fk_linkup = 1;
         fk_active = 1;
         n_linkup++;
+        check_linkup();
       end
-    end else if (lnk_auto && fr_retrain_req) begin
+    end else if ((lnk_auto && fr_retrain_req) || retrain_now) begin
       fk_retrain_start = 1;
       fk_active = 0;
-      retrain_left = $urandom_range(60, 10);
+      retrain_left = retrain_now ? $urandom_range(80, 5) : $urandom_range(60, 10);
+      retrain_now = 0;
       n_retrain++;
     end
   endtask
@@ -459,7 +464,6 @@ module tb;
   task automatic snapshot();
     a_active = fk_active;
     a_flush = fk_flush;
-    a_linkup = fk_linkup;
     a_rstart = fk_retrain_start;
     a_new = fe_new_take && !fk_flush;
     a_rpl = fe_rpl_take;
@@ -583,6 +587,7 @@ module tb;
     last_take = -10;
     window = 128;
     lnk_auto = 0;
+    retrain_now = 0;
     retrain_left = 0;
     m_active_q = 1;
     knobs(0, 0, 0, 0, 0);
@@ -642,10 +647,7 @@ module tb;
     repeat (10) begin
       knobs(80, 60, 20, 10, 2);
       run(300);
-      fk_retrain_start = 1;
-      fk_active = 0;
-      retrain_left = $urandom_range(80, 5);
-      n_retrain++;
+      retrain_now = 1;
       run(100);
     end
     drain();
@@ -682,11 +684,13 @@ module tb;
     if (n_full_1 == 0 || n_full_128 == 0 || n_wrap == 0) fail("window limits or wrap not reached");
     if (n_flush == 0 || n_linkup == 0 || n_retrain_req == 0)
       fail("flush, link-up or retrain request not exercised");
-    $display("rpl: %0d link-ups with a replay shown in the next cycle", n_linkup_shown);
+    $display("rpl: %0d link-ups with the oldest flit presented, %0d taken at the first boundary",
+             n_linkup_shown, n_linkup_taken);
     $display("rpl: %0d acks passed the go-back pointer and %0d the head range", n_pass_gb,
              n_pass_range);
     if (n_pass_gb == 0 || n_pass_range == 0) fail("no ack passed the go-back pointer or a range");
-    if (n_linkup_shown == 0) fail("no link-up with flits to replay");
+    if (n_linkup_shown == 0 || n_linkup_taken == 0)
+      fail("no link-up with flits to replay, or none taken at the first boundary");
 
     if (errors == 0) $display("PASS: pal_fl_rpl unit test, %0d steps", step);
     else $display("FAIL: pal_fl_rpl unit test, %0d errors", errors);

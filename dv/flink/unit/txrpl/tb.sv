@@ -82,7 +82,6 @@ module tb;
       .rst_n(rst_n),
       .fk_active(fk_active),
       .fk_flush(fk_flush),
-      .fk_linkup(fk_linkup),
       .fk_retrain_start(fk_retrain_start),
       .fk_replay_timer(fk_replay_timer),
       .fk_retrain_thresh(fk_retrain_thresh),
@@ -132,6 +131,15 @@ module tb;
   int errors, n_replayed, n_timer, n_new;
   bit last_ready;
   bit hold_acks;
+  bit hold_new;
+
+  // Stand-in link control, and the takes seen since the last link-up
+  bit retrain_now;
+  int retrain_len, retrain_left;
+  longint up_step;
+  bit up_rpl[$];
+  int up_seq[$];
+  longint up_at[$];
 
   task automatic fail(input string msg);
     errors++;
@@ -176,18 +184,44 @@ module tb;
     @(negedge clk);
     step++;
 
-    // Encoder: a replay first, then a new flit
+    // Link control: a retrain start, training, then link-up
+    fk_retrain_start = 0;
+    fk_linkup = 0;
+    if (retrain_now) begin
+      fk_retrain_start = 1;
+      fk_active = 0;
+      retrain_left = retrain_len;
+      retrain_now = 0;
+    end else if (retrain_left > 0) begin
+      retrain_left--;
+      if (retrain_left == 0) begin
+        fk_active = 1;
+        fk_linkup = 1;
+        up_step = step;
+        up_rpl.delete();
+        up_seq.delete();
+        up_at.delete();
+      end
+    end
+
+    // Encoder: a replay first, then a new flit, only in ACTIVE
     fe_new_take = 0;
     fe_rpl_take = 0;
-    if (step + 1 - last_take >= 4) begin
+    if (step + 1 - last_take >= 4 && fk_active) begin
       if (fr_rpl_valid) begin
         fe_rpl_take = 1;
         last_take   = step + 1;
         n_replayed++;
-      end else if (ft_new_valid) begin
+        up_rpl.push_back(1);
+        up_seq.push_back(int'(fr_rpl_seq));
+        up_at.push_back(step);
+      end else if (ft_new_valid && !hold_new) begin
         fe_new_take = 1;
         last_take   = step + 1;
         n_new++;
+        up_rpl.push_back(0);
+        up_seq.push_back(int'(ft_new_seq));
+        up_at.push_back(step);
       end
     end
 
@@ -234,17 +268,66 @@ module tb;
     drain();
   endtask
 
+  // Retrain with flits unacked and two whole flits waiting in the input
+  // buffer. After link-up the go-back must take the first boundary, and
+  // every unacked flit must leave before the first new one.
+  task automatic retrain_case(input int len);
+    int oldest, unacked, next_before;
+    $display("txrpl: retrain of %0d cycles with flits unacked and two waiting", len);
+    fk_replay_timer = 16'd60000;
+    hold_acks = 1;
+    repeat (6) for (int b = 0; b < 4; b++) send_beat(b);
+    run(40);
+    hold_new = 1;
+    repeat (2) for (int b = 0; b < 4; b++) send_beat(b);
+    run(10);
+    if (!ft_new_valid) fail("no flit waiting in the input buffer");
+    oldest = fr_oldest;
+    unacked = fr_unacked;
+    next_before = fr_next_tx;
+    retrain_len = len;
+    retrain_now = 1;
+    hold_new = 0;
+    run(len + 4 * unacked + 20);
+    if (up_rpl.size() < unacked + 1) fail($sformatf("%0d takes after link-up", up_rpl.size()));
+    else begin
+      if (up_at[0] != up_step)
+        fail($sformatf("first take %0d cycles after link-up", up_at[0] - up_step));
+      for (int k = 0; k < unacked; k++)
+        if (!up_rpl[k] || up_seq[k] != (oldest + k) % SEQS)
+          fail($sformatf(
+               "take %0d after link-up is %s flit %0d, expected replay of %0d",
+               k,
+               up_rpl[k] ? "replayed" : "new",
+               up_seq[k],
+               (oldest + k) % SEQS
+               ));
+      if (up_rpl[unacked] || up_seq[unacked] != next_before)
+        fail($sformatf("first new flit after the go-back is %0d, expected %0d", up_seq[unacked],
+                       next_before));
+    end
+    drain();
+    fk_replay_timer = 16'd50;
+  endtask
+
   initial begin
     errors = 0;
     step = 0;
     last_take = -10;
     sent_flits = 0;
     hold_acks = 0;
+    hold_new = 0;
+    retrain_now = 0;
+    retrain_left = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
     pause_case(1, 3);
     pause_case(128, 20);
     pause_case(128, 100);
+    retrain_case(1);
+    retrain_case(2);
+    retrain_case(37);
+    retrain_case(2000);
     $display("txrpl: %0d new flits, %0d replayed, %0d timer go-backs", n_new, n_replayed, n_timer);
     if (n_replayed == 0) fail("no replay exercised");
     if (errors == 0) $display("PASS: pal_fl_tx and pal_fl_rpl together, %0d steps", step);
