@@ -19,19 +19,16 @@ coverage_off -file "rtl/lnk/pal_lnk.v" -lines 310
 
 // Constant functions of the flit link's parity slice, evaluated for the
 // localparam masks while the design is elaborated and never at run time.
-coverage_off -file "rtl/flink/tx/pal_fl_par_slice.v" -lines 24-113
+coverage_off -file "rtl/flink/tx/pal_fl_par_slice.v" -lines 25-96
 
 // Constant function, evaluated for a localparam while the design is
 // elaborated and never at run time.
-coverage_off -file "rtl/flink/enc/pal_fl_enc_tail.v" -lines 43-60
+coverage_off -file "rtl/flink/enc/pal_fl_enc_tail.v" -lines 28-45
 
-// Constant function, evaluated for a localparam while the design is
+// The power function of the GF(2^8) include, evaluated for the localparam
+// powers of the decoder's frame and locator modules while the design is
 // elaborated and never at run time.
-coverage_off -file "rtl/flink/dec/pal_fl_dec_loc.v" -lines 58-65
-
-// Constant function, evaluated for a localparam while the design is
-// elaborated and never at run time.
-coverage_off -file "rtl/flink/dec/pal_fl_dec_frame.v" -lines 74-81
+coverage_off -file "rtl/flink/include/pal_fl_gf.vh" -lines 20-27
 
 // The default arm of the flit link state case. The state register only
 // takes the five named codes, so the arm for the three unused codes cannot

@@ -232,19 +232,18 @@ The flit link adds these exclusions to ``cov/exclusions.vlt``:
      - Lines
      - Reason
    * - ``rtl/flink/tx/pal_fl_par_slice.v``
-     - 24 to 113
-     - The constant functions ``gf_mul``, ``x_pow``, ``coef_of``,
-       ``data_mask`` and ``par_mask``, evaluated for the localparam masks
-       at elaboration and never at run time
+     - 25 to 96
+     - The constant functions ``x_pow``, ``coef_of``, ``data_mask`` and
+       ``par_mask``, evaluated for the localparam masks at elaboration and
+       never at run time
    * - ``rtl/flink/enc/pal_fl_enc_tail.v``
-     - 43 to 60
+     - 28 to 45
      - The constant function ``rem_coef``, as above
-   * - ``rtl/flink/dec/pal_fl_dec_loc.v``
-     - 58 to 65
-     - The constant function ``gf_pow``, as above
-   * - ``rtl/flink/dec/pal_fl_dec_frame.v``
-     - 74 to 81
-     - The constant function ``gf_pow``, as above
+   * - ``rtl/flink/include/pal_fl_gf.vh``
+     - 20 to 27
+     - The constant function ``gf_pow``, as above, used by the decoder's
+       frame and locator modules. The multiply ``gf_mul`` in the same file
+       runs in the encoder tail and the decoder and is counted.
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
      - 348
      - The ``default:`` arm of the link state case. The state register

@@ -24,6 +24,11 @@ A mutant counts as killed when its test fails in the simulator. A build
 error or a wall-clock time-out is reported on its own and never counts as
 a kill. The test's own cycle watchdog does count.
 
+A row's file can be an include file of the block. The runner then checks
+that every module which includes it still parses. To run chosen rows only,
+give their numbers, for example ``scripts/mutants.py --block flink run
+--ids 5 10 --jobs 2``.
+
 Rows after the first run
 ------------------------
 

@@ -195,6 +195,19 @@ def draw(block, units, count, seed, kind_only=None):
     print(f"added {len(added)} rows to {block['table']}")
 
 
+def includers(folder, name):
+    """List the Verilog files under folder that include the file name."""
+    pattern = re.compile(r'^\s*`include\s+"' + re.escape(name) + '"', re.M)
+    found = []
+    for base, _, files in os.walk(folder):
+        for file in sorted(files):
+            if file.endswith(".v"):
+                with open(os.path.join(base, file)) as handle:
+                    if pattern.search(handle.read()):
+                        found.append(os.path.join(base, file))
+    return sorted(found)
+
+
 def run_one(block, row):
     """Apply one mutant to a copy of the tree and run its test there."""
     work = os.path.join(ROOT, "build", "mutants", block["rtl"].replace("/", "-") + "-m" + row["id"])
@@ -215,13 +228,21 @@ def run_one(block, row):
     lines[index] = lines[index].replace(row["old"], row["new"])
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
-    # Check the mutated file still parses, so a build error is never a kill
+    # Check the mutated file still parses, so a build error is never a kill.
+    # An include file is parsed through every module of the block that
+    # includes it.
     includes = [arg for folder in block["include"] for arg in ("-I", os.path.join(work, folder))]
-    parse = subprocess.run(
-        ["slang", "--ignore-unknown-modules", "-q"] + includes + [path],
-        capture_output=True, text=True)
-    if parse.returncode != 0:
-        return row, "does not build"
+    sources = [path]
+    if path.endswith(".vh"):
+        sources = includers(os.path.join(work, block["rtl"]), os.path.basename(path))
+        if not sources:
+            return row, "does not build"
+    for source in sources:
+        parse = subprocess.run(
+            ["slang", "--ignore-unknown-modules", "-q"] + includes + [source],
+            capture_output=True, text=True)
+        if parse.returncode != 0:
+            return row, "does not build"
     # A wall-clock time-out is reported on its own and never counts as a kill
     try:
         result = subprocess.run(
@@ -233,9 +254,9 @@ def run_one(block, row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
-def run(block, units, jobs):
+def run(block, units, jobs, ids=()):
     rows = [row for row in read_table(os.path.join(ROOT, block["table"]))
-            if not units or row["unit"] in units]
+            if (not units or row["unit"] in units) and (not ids or row["id"] in ids)]
     if not rows:
         print("no mutant rows to run")
         return 1
@@ -264,13 +285,14 @@ def main():
     draw_parser.add_argument("--kind", choices=["control", "data"])
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
+    run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     block = BLOCKS[args.block]
     if args.command == "draw":
         draw(block, args.units, args.count, args.seed, args.kind)
         return 0
-    return run(block, args.units, args.jobs)
+    return run(block, args.units, args.jobs, args.ids)
 
 
 if __name__ == "__main__":

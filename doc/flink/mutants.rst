@@ -79,3 +79,11 @@ section in ``flunit-enc`` rather than a waiver.
        and checks the control flit. Killed.
 
 No row is waived or proved equivalent.
+
+Rows 5 and 10 were drawn on the shift step of the GF(2^8) multiply, when
+the encoder tail and the decoder's locator each had a copy of it. The
+multiply now sits once in ``rtl/flink/include/pal_fl_gf.vh``, and both rows
+point there, each still run against its own unit test. Both were killed
+again after the move (``scripts/mutants.py --block flink run --ids 5 9 10
+21 22 23 24 25``), as were the other rows whose files changed with it and
+with the retrain go-back.

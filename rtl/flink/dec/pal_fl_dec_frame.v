@@ -23,6 +23,7 @@ module pal_fl_dec_frame (
   `include "pal_fl_params.vh"
   `include "pal_fl_flit.vh"
   `include "pal_crc32.vh"
+  `include "pal_fl_gf.vh"
 
   localparam SYN_W = 8 * PAL_FL_RS_LANES;
   localparam CRC_W = 32;
@@ -32,7 +33,6 @@ module pal_fl_dec_frame (
   localparam [PAL_FL_BEAT_W-1:0] FIRST_BEAT = 2'd0;
   localparam [PAL_FL_BEAT_W-1:0] SECOND_BEAT = 2'd1;
   localparam [PAL_FL_BEAT_W-1:0] LAST_BEAT = 2'd3;
-  localparam [7:0] GF_ONE = 8'h01;
 
   input wire clk;
   input wire rst_n;
@@ -53,32 +53,6 @@ module pal_fl_dec_frame (
   output reg [FIELDS_W-1:0] dec_hdr_s1;
   output reg [CRC_W-1:0] dec_crc_field_s1;
   output reg fd_ev_cut;
-
-  // Multiply in GF(2^8)
-  function [7:0] gf_mul;
-    input [7:0] a;
-    input [7:0] b;
-    integer i;
-    reg [7:0] shifted;
-    begin
-      gf_mul  = 8'd0;
-      shifted = a;
-      for (i = 0; i < 8; i = i + 1) begin
-        if (b[i]) gf_mul = gf_mul ^ shifted;
-        shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? PAL_FL_GF_POLY : 8'd0);
-      end
-    end
-  endfunction
-
-  // Raise alpha to a power
-  function [7:0] gf_pow;
-    input integer power;
-    integer n;
-    begin
-      gf_pow = GF_ONE;
-      for (n = 0; n < power; n = n + 1) gf_pow = gf_mul(gf_pow, PAL_FL_GF_ALPHA);
-    end
-  endfunction
 
   // Beat framing. No beat is taken at the first edge after reset.
   reg                      ready_q;

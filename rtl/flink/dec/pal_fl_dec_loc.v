@@ -17,10 +17,10 @@ module pal_fl_dec_loc (
 );
 
   `include "pal_fl_params.vh"
+  `include "pal_fl_gf.vh"
 
   localparam SYN_W = 8 * PAL_FL_RS_LANES;
   localparam MATCH_W = PAL_FL_RS_LANES * PAL_FL_RS_N;
-  localparam [7:0] GF_ONE = 8'h01;
 
   input wire clk;
   input wire rst_n;
@@ -37,32 +37,6 @@ module pal_fl_dec_loc (
   output wire [PAL_FL_CORR_W-1:0] dec_fixes_s2;
   output reg [SYN_W-1:0] dec_val_s2;
   output reg [MATCH_W-1:0] dec_match_s2;
-
-  // Multiply in GF(2^8)
-  function [7:0] gf_mul;
-    input [7:0] a;
-    input [7:0] b;
-    integer i;
-    reg [7:0] shifted;
-    begin
-      gf_mul  = 8'd0;
-      shifted = a;
-      for (i = 0; i < 8; i = i + 1) begin
-        if (b[i]) gf_mul = gf_mul ^ shifted;
-        shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? PAL_FL_GF_POLY : 8'd0);
-      end
-    end
-  endfunction
-
-  // Raise alpha to a power
-  function [7:0] gf_pow;
-    input integer power;
-    integer n;
-    begin
-      gf_pow = GF_ONE;
-      for (n = 0; n < power; n = n + 1) gf_pow = gf_mul(gf_pow, PAL_FL_GF_ALPHA);
-    end
-  endfunction
 
   // Compare S1 with S0 times each power of alpha. Powers are distinct, so at
   // most one matches in a lane with S0 non-zero.

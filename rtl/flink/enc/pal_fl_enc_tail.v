@@ -9,6 +9,7 @@ module pal_fl_enc_tail (
 
   `include "pal_fl_params.vh"
   `include "pal_fl_flit.vh"
+  `include "pal_fl_gf.vh"
 
   localparam CRC_W = 32;
   localparam HDR_BYTES = PAL_FL_HDR_W / 8;
@@ -22,22 +23,6 @@ module pal_fl_enc_tail (
   input wire [PAL_FL_HDR_W-1:0] enc_hdr_s1;
   input wire [PAL_FL_SHARE_W-1:0] enc_share_s1;
   output reg [TAIL_W-1:0] enc_tail_s3;
-
-  // Multiply in GF(2^8)
-  function [7:0] gf_mul;
-    input [7:0] a;
-    input [7:0] b;
-    integer i;
-    reg [7:0] shifted;
-    begin
-      gf_mul  = 8'd0;
-      shifted = a;
-      for (i = 0; i < 8; i = i + 1) begin
-        if (b[i]) gf_mul = gf_mul ^ shifted;
-        shifted = {shifted[6:0], 1'b0} ^ (shifted[7] ? PAL_FL_GF_POLY : 8'd0);
-      end
-    end
-  endfunction
 
   // Coefficient of x^1 (HIGH set) or x^0 of x^power mod g(x), g = (x+1)(x+alpha)
   function [7:0] rem_coef;

@@ -7,6 +7,7 @@ module pal_fl_par_slice (
 );
 
   `include "pal_fl_params.vh"
+  `include "pal_fl_gf.vh"
 
   localparam PAR_W = 8 * PAL_FL_RS_LANES * PAL_FL_RS_PARITY;
   localparam LANE_PAR_W = 8 * PAL_FL_RS_LANES;
@@ -19,24 +20,6 @@ module pal_fl_par_slice (
   input wire [PAR_W-1:0] par_in;
   input wire [PAL_FL_DATA_W-1:0] data;
   output wire [PAR_W-1:0] par_out;
-
-  // Multiply two field elements
-  function [7:0] gf_mul;
-    input [7:0] a;
-    input [7:0] b;
-    integer k;
-    reg [7:0] acc;
-    reg [7:0] sh;
-    begin
-      acc = 8'h00;
-      sh  = a;
-      for (k = 0; k < 8; k = k + 1) begin
-        if (b[k]) acc = acc ^ sh;
-        sh = {sh[6:0], 1'b0} ^ (sh[7] ? PAL_FL_GF_POLY : 8'h00);
-      end
-      gf_mul = acc;
-    end
-  endfunction
 
   // Reduce x^e modulo g(x) to {x coefficient, constant}
   function [15:0] x_pow;
