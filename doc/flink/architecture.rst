@@ -469,7 +469,7 @@ tables above and at the block's ports.
        ``ft_beat_data``, ``fr_rpl_valid``, ``fr_rpl_seq``,
        ``fr_rpl_share``, ``fr_beat_valid``, ``fr_beat_idx``,
        ``fr_beat_data``, ``fr_next_tx``, ``fq_ack``, ``fq_nak_valid``,
-       ``fq_nak_kind``, ``fq_nak_first``, ``fq_nak_cnt``
+       ``fq_nak_kind``, ``fq_nak_first``, ``fq_nak_cnt``, ``phy_link_up``
      - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_tx_data``,
        ``fe_new_take``, ``fe_rpl_take``, ``fe_nak_take``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
@@ -571,6 +571,18 @@ the NAK it presented in that cycle. A registered pulse would name the NAK
 of the cycle before, and a NAK queue that changed its head in between
 would drop an unsent NAK. ``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are
 registered and high in cycle T+1.
+
+The encoder mutes a flit whose first beat would leave just after the link
+fell. When ``phy_link_up`` is low in cycle T or T+1, the flit still runs
+its four cycles, so the sources stream their beats and the next boundary
+comes no earlier, but ``phy_tx_valid`` and ``phy_tx_flit_start`` stay low.
+Link control sees the fall only at the end of the cycle in which
+``phy_link_up`` is low, so the encoder can bind a flit in that cycle and
+in the one before. After a drop of one or two cycles either flit would
+otherwise leave whole, after link-up and ahead of the go-back that
+already holds it. The test takes ``phy_link_up`` and its registered copy
+from the block's input straight into the register of ``phy_tx_valid``,
+which is a short path.
 
 Bit 0 of an INIT_ACK's SEQ field, the sender-active bit, is ``fk_active``
 at the boundary. The contract has no separate signal for it. In INIT it is

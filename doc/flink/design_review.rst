@@ -183,3 +183,18 @@ Review of the built units
      - The specification restarts the refresh count at a flush and keeps
        the ACK_BOUND count from the first cycle anything was pending.
      - ``flunit-enc``
+   * - R3
+     - After a retrain under load, a new flit ready at the first boundary
+       in ACTIVE left ahead of the go-back, 3 cycles after link-up, and
+       the first replayed flit followed at 7, because the go-back started
+       in the first ACTIVE cycle and its flit was presented a cycle later.
+       After a link drop of one cycle, a new flit bound just before the
+       block saw the fall also left after link-up, ahead of the go-back.
+     - medium
+     - The go-back starts when the retrain starts, so its first flit is
+       presented through training and takes the first boundary in ACTIVE.
+       The encoder sends no beat of a flit bound in or just before a cycle
+       with the link down.
+     - ``flunit-rpl``, ``flunit-txrpl`` (retrains of 1, 2, 37 and 2,000
+       cycles with flits waiting), ``flunit-enc`` (link drops),
+       ``fltop-retrain``

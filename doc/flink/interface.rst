@@ -217,11 +217,18 @@ between flits when nothing is sent. A flit once started always leaves
 whole. Flits go out in DOWN, RETRAIN and FAILED never, in INIT only as INIT
 and INIT_ACK, and in ACTIVE of every kind.
 
-A flit starts only while the block sees the link up. The block may start a
-flit in the two cycles after ``phy_link_up`` falls, before it has reacted.
-The PHY ignores beats while ``phy_link_up`` is low, so such a flit, and one
-that was on the wire when the link fell, is lost, and the replay after the
-retrain covers it.
+A flit starts only while the block sees the link up. The first beat of a
+flit leaves two cycles after the boundary that binds it. If
+``phy_link_up`` is low in the cycle of that boundary or in the next one,
+no beat of the flit leaves, and ``phy_tx_valid`` stays low for the four
+cycles the flit would have taken. Such a flit was bound before the block
+reacted to the fall. Without this rule it could leave after a drop of one
+or two cycles, ahead of the go-back of the retrain. A data flit that is
+not sent this way has still been bound. It keeps its number, stays
+unacked and leaves with the go-back after the retrain, and a replayed one
+has already counted in REPLAYED. The PHY ignores beats while
+``phy_link_up`` is low, so a flit that was on the wire when the link fell
+is lost as well, and the go-back covers it.
 
 A received flit is four beats, starting at a beat with
 ``phy_rx_flit_start`` and ``phy_rx_valid`` high and continuing on the next

@@ -69,7 +69,6 @@ module pal_fl_rpl_fv (
   wire [7:0] fr_rewinds;
   wire fr_ev_snak_rcvd;
   wire fr_ev_gnak_rcvd;
-  wire fr_ev_replayed;
   wire fr_ev_timer_rewind;
 
   pal_fl_tx_ctl #(
@@ -147,7 +146,6 @@ module pal_fl_rpl_fv (
       .fr_rewinds(fr_rewinds),
       .fr_ev_snak_rcvd(fr_ev_snak_rcvd),
       .fr_ev_gnak_rcvd(fr_ev_gnak_rcvd),
-      .fr_ev_replayed(fr_ev_replayed),
       .fr_ev_timer_rewind(fr_ev_timer_rewind)
   );
 

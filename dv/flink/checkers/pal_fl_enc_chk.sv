@@ -14,6 +14,7 @@ module pal_fl_enc_chk (
     input logic [1:0] fr_beat_idx,
     input logic fq_nak_valid,
     input logic [1:0] fq_nak_kind,
+    input logic phy_link_up,
     input logic phy_tx_valid,
     input logic phy_tx_flit_start,
     input logic fe_new_take,
@@ -92,10 +93,20 @@ module pal_fl_enc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_ctrl |-> !ft_new_valid && !fr_rpl_valid);
 
-  // A chosen flit starts two cycles on
+  // A chosen flit starts two cycles on, or sends no beat at all when the
+  // link was down in the cycle of the choice or the next
+  logic pick_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_q <= 1'b0;
+    else pick_q <= pick_any;
+  end
+
   a_pick_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_any |-> ##2 phy_tx_valid && phy_tx_flit_start);
+      pick_q && phy_link_up && $past(phy_link_up) |=> phy_tx_valid && phy_tx_flit_start);
+  a_pick_muted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_q && !(phy_link_up && $past(phy_link_up)) |=> !phy_tx_valid [* 4]);
   a_start_picked :
   assert property (@(posedge clk) disable iff (!rst_n) phy_tx_valid && phy_tx_flit_start |-> $past(
       pick_any, 2
@@ -148,6 +159,7 @@ bind pal_fl_enc pal_fl_enc_chk u_pal_fl_enc_chk (
     .fr_beat_idx(fr_beat_idx),
     .fq_nak_valid(fq_nak_valid),
     .fq_nak_kind(fq_nak_kind),
+    .phy_link_up(phy_link_up),
     .phy_tx_valid(phy_tx_valid),
     .phy_tx_flit_start(phy_tx_flit_start),
     .fe_new_take(fe_new_take),

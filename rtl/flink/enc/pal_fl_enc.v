@@ -29,6 +29,7 @@ module pal_fl_enc (
     fq_nak_kind,
     fq_nak_first,
     fq_nak_cnt,
+    phy_link_up,
     phy_tx_valid,
     phy_tx_flit_start,
     phy_tx_data,
@@ -38,7 +39,8 @@ module pal_fl_enc (
     fe_init_sent,
     fe_init_ack_sent,
     fe_ev_snak_sent,
-    fe_ev_gnak_sent
+    fe_ev_gnak_sent,
+    fe_ev_replayed
 );
 
   `include "pal_fl_params.vh"
@@ -93,6 +95,7 @@ module pal_fl_enc (
   input wire [PAL_FL_SEQ_W-1:0] fq_nak_first;
   input wire [PAL_FL_NAK_CNT_W-1:0] fq_nak_cnt;
 
+  input wire phy_link_up;
   output reg phy_tx_valid;
   output reg phy_tx_flit_start;
   output reg [PAL_FL_DATA_W-1:0] phy_tx_data;
@@ -104,6 +107,7 @@ module pal_fl_enc (
   output wire fe_init_ack_sent;
   output reg fe_ev_snak_sent;
   output reg fe_ev_gnak_sent;
+  output reg fe_ev_replayed;
 
   // Boundary state
   reg ready_q;
@@ -269,6 +273,44 @@ module pal_fl_enc (
       .enc_tail_s3(tail_s3)
   );
 
+  // Send no beat of a flit whose first beat would leave in or just after a
+  // cycle with the link down. It was bound before the link control saw the
+  // fall, and after a drop of a cycle or two it would reach the peer ahead
+  // of the go-back that already covers it. The flit keeps its four cycles,
+  // so the sources stream their beats as usual.
+  reg  link_up_q;
+  reg  mute_q;
+  wire mute_now = run_q & (beat_q == FIRST_BEAT) & ~(phy_link_up & link_up_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      mute_q    <= 1'b0;
+    end else begin
+      link_up_q <= phy_link_up;
+      if (pick_any) mute_q <= 1'b0;
+      else if (mute_now) mute_q <= 1'b1;
+    end
+  end
+
+  // Count a data flit as replayed when its first beat leaves and its number
+  // has left before. A new flit muted at a link fall never left, so its
+  // go-back copy is the first of its number on the wire and is not counted.
+  wire [PAL_FL_SEQ_W-1:0] out_seq = hdr_s1[PAL_FL_HDR_SEQ_LSB+:PAL_FL_SEQ_W];
+  wire out_data = run_q & (beat_q == FIRST_BEAT) & ~mute_now & (kind_q != KIND_GEN);
+  reg [PAL_FL_SEQ_W-1:0] wire_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_next_q    <= SEQ_ZERO;
+      fe_ev_replayed <= 1'b0;
+    end else begin
+      fe_ev_replayed <= out_data & (out_seq != wire_next_q);
+      if (fk_flush) wire_next_q <= SEQ_ZERO;
+      else if (out_data & (out_seq == wire_next_q)) wire_next_q <= out_seq + 1'b1;
+    end
+  end
+
   // PHY beats
   reg [PAL_FL_DATA_W-1:0] beat_src;
   reg [PAL_FL_DATA_W-1:0] beat_out;
@@ -288,8 +330,8 @@ module pal_fl_enc (
       phy_tx_valid      <= 1'b0;
       phy_tx_flit_start <= 1'b0;
     end else begin
-      phy_tx_valid      <= run_q;
-      phy_tx_flit_start <= run_q & (beat_q == FIRST_BEAT);
+      phy_tx_valid      <= run_q & ~mute_now & ~mute_q;
+      phy_tx_flit_start <= run_q & (beat_q == FIRST_BEAT) & ~mute_now;
     end
   end
 

@@ -30,6 +30,7 @@ module pal_fl_lnk (
     fe_init_ack_sent,
     fe_ev_snak_sent,
     fe_ev_gnak_sent,
+    fe_ev_replayed,
     ft_buffered,
     ft_ev_framing,
     fr_unacked,
@@ -40,7 +41,6 @@ module pal_fl_lnk (
     fr_rewinds,
     fr_ev_snak_rcvd,
     fr_ev_gnak_rcvd,
-    fr_ev_replayed,
     fr_ev_timer_rewind,
     fq_expected,
     fq_deliver,
@@ -106,6 +106,7 @@ module pal_fl_lnk (
   input wire fe_init_ack_sent;
   input wire fe_ev_snak_sent;
   input wire fe_ev_gnak_sent;
+  input wire fe_ev_replayed;
 
   // Transmit interface
   input wire [BUFFERED_W-1:0] ft_buffered;
@@ -120,7 +121,6 @@ module pal_fl_lnk (
   input wire [PAL_FL_THRESH_W-1:0] fr_rewinds;
   input wire fr_ev_snak_rcvd;
   input wire fr_ev_gnak_rcvd;
-  input wire fr_ev_replayed;
   input wire fr_ev_timer_rewind;
 
   // Receive sequencer
@@ -524,9 +524,9 @@ module pal_fl_lnk (
       .fq_ev_dup         (fq_ev_dup),
       .fe_ev_snak_sent   (fe_ev_snak_sent),
       .fe_ev_gnak_sent   (fe_ev_gnak_sent),
+      .fe_ev_replayed    (fe_ev_replayed),
       .fr_ev_snak_rcvd   (fr_ev_snak_rcvd),
       .fr_ev_gnak_rcvd   (fr_ev_gnak_rcvd),
-      .fr_ev_replayed    (fr_ev_replayed),
       .fr_ev_timer_rewind(fr_ev_timer_rewind),
       .ft_ev_framing     (ft_ev_framing),
       .fk_sw_reinit      (sw_reinit),

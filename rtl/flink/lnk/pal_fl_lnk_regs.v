@@ -39,9 +39,9 @@ module pal_fl_lnk_regs (
     fq_ev_dup,
     fe_ev_snak_sent,
     fe_ev_gnak_sent,
+    fe_ev_replayed,
     fr_ev_snak_rcvd,
     fr_ev_gnak_rcvd,
-    fr_ev_replayed,
     fr_ev_timer_rewind,
     ft_ev_framing,
     fk_sw_reinit,
@@ -109,9 +109,9 @@ module pal_fl_lnk_regs (
   input wire fq_ev_dup;
   input wire fe_ev_snak_sent;
   input wire fe_ev_gnak_sent;
+  input wire fe_ev_replayed;
   input wire fr_ev_snak_rcvd;
   input wire fr_ev_gnak_rcvd;
-  input wire fr_ev_replayed;
   input wire fr_ev_timer_rewind;
   input wire ft_ev_framing;
 
@@ -297,7 +297,7 @@ module pal_fl_lnk_regs (
     increment[PAL_FL_CNT_GNAK_SENT]    = {{(INC_W - 1) {1'b0}}, fe_ev_gnak_sent};
     increment[PAL_FL_CNT_SNAK_RCVD]    = {{(INC_W - 1) {1'b0}}, fr_ev_snak_rcvd};
     increment[PAL_FL_CNT_GNAK_RCVD]    = {{(INC_W - 1) {1'b0}}, fr_ev_gnak_rcvd};
-    increment[PAL_FL_CNT_REPLAYED]     = {{(INC_W - 1) {1'b0}}, fr_ev_replayed};
+    increment[PAL_FL_CNT_REPLAYED]     = {{(INC_W - 1) {1'b0}}, fe_ev_replayed};
     increment[PAL_FL_CNT_TIMER_REWIND] = {{(INC_W - 1) {1'b0}}, fr_ev_timer_rewind};
     increment[PAL_FL_CNT_RETRAIN]      = {{(INC_W - 1) {1'b0}}, fk_retrain_start};
     increment[PAL_FL_CNT_TX_LOST]      = tx_lost;

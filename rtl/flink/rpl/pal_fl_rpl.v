@@ -36,7 +36,6 @@ module pal_fl_rpl (
     fr_rewinds,
     fr_ev_snak_rcvd,
     fr_ev_gnak_rcvd,
-    fr_ev_replayed,
     fr_ev_timer_rewind
 );
 
@@ -110,7 +109,6 @@ module pal_fl_rpl (
   output wire [PAL_FL_THRESH_W-1:0] fr_rewinds;
   output reg fr_ev_snak_rcvd;
   output reg fr_ev_gnak_rcvd;
-  output reg fr_ev_replayed;
   output reg fr_ev_timer_rewind;
 
   // Sequence registers
@@ -443,13 +441,11 @@ module pal_fl_rpl (
       fr_ack_progress <= 1'b0;
       fr_ev_snak_rcvd <= 1'b0;
       fr_ev_gnak_rcvd <= 1'b0;
-      fr_ev_replayed <= 1'b0;
       fr_ev_timer_rewind <= 1'b0;
     end else begin
       fr_ack_progress <= ack_ok;
       fr_ev_snak_rcvd <= snak;
       fr_ev_gnak_rcvd <= gnak;
-      fr_ev_replayed <= take_rpl;
       fr_ev_timer_rewind <= timer_hit;
     end
   end

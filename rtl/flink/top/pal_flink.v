@@ -92,7 +92,6 @@ module pal_flink (
     wire [THRESH_W-1:0] fr_rewinds;
     wire fr_ev_snak_rcvd;
     wire fr_ev_gnak_rcvd;
-    wire fr_ev_replayed;
     wire fr_ev_timer_rewind;
 
     // Encoder
@@ -103,6 +102,7 @@ module pal_flink (
     wire fe_init_ack_sent;
     wire fe_ev_snak_sent;
     wire fe_ev_gnak_sent;
+    wire fe_ev_replayed;
 
     // Decoder
     wire fd_rx_valid;
@@ -194,7 +194,6 @@ module pal_flink (
         .fr_rewinds        (fr_rewinds),
         .fr_ev_snak_rcvd   (fr_ev_snak_rcvd),
         .fr_ev_gnak_rcvd   (fr_ev_gnak_rcvd),
-        .fr_ev_replayed    (fr_ev_replayed),
         .fr_ev_timer_rewind(fr_ev_timer_rewind)
     );
 
@@ -227,6 +226,7 @@ module pal_flink (
         .fq_nak_kind      (fq_nak_kind),
         .fq_nak_first     (fq_nak_first),
         .fq_nak_cnt       (fq_nak_cnt),
+        .phy_link_up      (phy_link_up),
         .phy_tx_valid     (phy_tx_valid),
         .phy_tx_flit_start(phy_tx_flit_start),
         .phy_tx_data      (phy_tx_data),
@@ -236,7 +236,8 @@ module pal_flink (
         .fe_init_sent     (fe_init_sent),
         .fe_init_ack_sent (fe_init_ack_sent),
         .fe_ev_snak_sent  (fe_ev_snak_sent),
-        .fe_ev_gnak_sent  (fe_ev_gnak_sent)
+        .fe_ev_gnak_sent  (fe_ev_gnak_sent),
+        .fe_ev_replayed   (fe_ev_replayed)
     );
 
     pal_fl_dec u_dec (
@@ -327,6 +328,7 @@ module pal_flink (
         .fe_init_ack_sent  (fe_init_ack_sent),
         .fe_ev_snak_sent   (fe_ev_snak_sent),
         .fe_ev_gnak_sent   (fe_ev_gnak_sent),
+        .fe_ev_replayed    (fe_ev_replayed),
         .ft_buffered       (ft_buffered),
         .ft_ev_framing     (ft_ev_framing),
         .fr_unacked        (fr_unacked),
@@ -337,7 +339,6 @@ module pal_flink (
         .fr_rewinds        (fr_rewinds),
         .fr_ev_snak_rcvd   (fr_ev_snak_rcvd),
         .fr_ev_gnak_rcvd   (fr_ev_gnak_rcvd),
-        .fr_ev_replayed    (fr_ev_replayed),
         .fr_ev_timer_rewind(fr_ev_timer_rewind),
         .fq_expected       (fq_expected),
         .fq_deliver        (fq_deliver),

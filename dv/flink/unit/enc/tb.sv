@@ -44,6 +44,7 @@ module tb;
   logic [PAL_FL_NAK_W-1:0] fq_nak_kind = '0;
   logic [PAL_FL_SEQ_W-1:0] fq_nak_first = '0;
   logic [PAL_FL_NAK_CNT_W-1:0] fq_nak_cnt = '0;
+  logic phy_link_up = 1'b1;
 
   wire phy_tx_valid;
   wire phy_tx_flit_start;
@@ -55,6 +56,7 @@ module tb;
   wire fe_init_ack_sent;
   wire fe_ev_snak_sent;
   wire fe_ev_gnak_sent;
+  wire fe_ev_replayed;
 
   pal_fl_enc u_dut (
       .clk(clk),
@@ -85,6 +87,7 @@ module tb;
       .fq_nak_kind(fq_nak_kind),
       .fq_nak_first(fq_nak_first),
       .fq_nak_cnt(fq_nak_cnt),
+      .phy_link_up(phy_link_up),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx_flit_start(phy_tx_flit_start),
       .phy_tx_data(phy_tx_data),
@@ -94,7 +97,8 @@ module tb;
       .fe_init_sent(fe_init_sent),
       .fe_init_ack_sent(fe_init_ack_sent),
       .fe_ev_snak_sent(fe_ev_snak_sent),
-      .fe_ev_gnak_sent(fe_ev_gnak_sent)
+      .fe_ev_gnak_sent(fe_ev_gnak_sent),
+      .fe_ev_replayed(fe_ev_replayed)
   );
 
   // Flit kinds as the checker names them
@@ -137,6 +141,7 @@ module tb;
     bit init_ack_sent;
     int pend_since;
     int last_bind;
+    bit link;
   } snap_t;
 
   snap_t hist[HIST];
@@ -152,6 +157,16 @@ module tb;
   int exp_gnak = 0;
   int seen_snak = 0;
   int seen_gnak = 0;
+
+  // Binds muted by a link drop, and beats of the last one still to come
+  int muted = 0;
+  int mute_left = 0;
+
+  // One past the highest number that left on the PHY, and replays counted.
+  // A flush restarts the numbers after the flit whose first beat it meets.
+  bit [9:0] wire_next = '0;
+  bit wire_flush = 1'b0;
+  int replays_seen = 0;
 
   // Pending ack or NAK, and the last data or control bind, as cycles
   int pend_since = -1;
@@ -294,6 +309,8 @@ module tb;
       pend_since = -1;
       last_ack = '1;
       last_bind = cycle;
+      wire_next = '0;
+      wire_flush = 1'b0;
       hist[cycle%HIST] = s;
     end else begin
       if ($isunknown(
@@ -342,6 +359,7 @@ module tb;
       s.init_ack_sent = fe_init_ack_sent;
       s.pend_since = pend_since;
       s.last_bind = last_bind;
+      s.link = phy_link_up;
       hist[cycle%HIST] = s;
 
       // A bind at this edge becomes a flit two cycles on; data and
@@ -375,6 +393,27 @@ module tb;
         in_flit = 1'b0;
       end
 
+      // A data flit counts as replayed when its number left before
+      begin
+        bit is_start;
+        bit want;
+        snap_t b;
+        is_start = phy_tx_flit_start && phy_tx_valid;
+        b = hist[(cycle-START_AFTER)%HIST];
+        want = 1'b0;
+        if (is_start && b.valid && (b.new_take || b.rpl_take)) begin
+          bit [9:0] seq;
+          seq = b.new_take ? b.new_seq : b.rpl_seq;
+          if (seq != wire_next) want = 1'b1;
+          else wire_next = seq + 10'd1;
+        end
+        if (fe_ev_replayed !== want)
+          fail($sformatf("replay event %b, expected %b", fe_ev_replayed, want));
+        replays_seen += want;
+        if (wire_flush) wire_next = '0;
+        wire_flush = fk_flush;
+      end
+
       // Control binds show only on the PHY, two cycles on
       if (phy_tx_flit_start && phy_tx_valid) begin
         snap_t b;
@@ -391,11 +430,24 @@ module tb;
           end
         end
       end
+      // A bind with the link down in its cycle or the next sends no beat
+      if (mute_left > 0) begin
+        mute_left--;
+        if (phy_tx_valid) fail("beat of a flit bound with the link down");
+      end
       if (cycle >= START_AFTER) begin
         snap_t b;
+        snap_t b_next;
         b = hist[(cycle-START_AFTER)%HIST];
-        if (b.valid && (b.new_take || b.rpl_take || b.nak_take || b.init_sent || b.init_ack_sent) &&
-            !(phy_tx_valid && phy_tx_flit_start))
+        b_next = hist[(cycle-START_AFTER+1)%HIST];
+        if (b.valid && b_next.valid && (!b.link || !b_next.link) && (b.new_take || b.rpl_take ||
+            b.nak_take || b.init_sent || b.init_ack_sent)) begin
+          muted++;
+          mute_left = PAL_FL_BEATS - 1;
+          if (phy_tx_valid)
+            fail($sformatf("bind in cycle %0d with the link down started a flit", cycle - START_AFTER));
+        end else if (b.valid && (b.new_take || b.rpl_take || b.nak_take || b.init_sent ||
+                     b.init_ack_sent) && !(phy_tx_valid && phy_tx_flit_start))
           fail($sformatf("bind in cycle %0d left no flit start", cycle - START_AFTER));
       end
     end
@@ -783,6 +835,31 @@ module tb;
     end
   endtask
 
+  // A link drop of one to three cycles mutes the flits bound in or just
+  // before it, and a flit already under way goes on
+  task automatic t_link_fall();
+    int muted_before;
+    fk_active = 1'b1;
+    fk_ack_bound = 16'd5000;
+    fk_refresh = 16'd5000;
+    muted_before = muted;
+    for (int at = 0; at < 8; at++) begin
+      for (int len = 1; len <= 3; len++) begin
+        repeat (3) add_new();
+        if (next_seq > 10'd2) rpl_q.push_back(next_seq - 10'd3);
+        wait_cycles(at);
+        phy_link_up = 1'b0;
+        wait_cycles(len);
+        phy_link_up = 1'b1;
+        quiet(10);
+      end
+    end
+    checks++;
+    $display("enc: %0d binds muted by link drops", muted - muted_before);
+    if (muted == muted_before) fail("no bind was muted by a link drop");
+    checkpoint("link drops");
+  endtask
+
   task automatic t_random(int n);
     for (int i = 0; i < n; i++) begin
       step();
@@ -820,11 +897,14 @@ module tb;
     t_priority();
     t_flush();
     t_reset_mid();
+    t_link_fall();
     fk_active = 1'b1;
     t_random(20000);
     t_random(20000);
     for (int k = 0; k < K_KINDS; k++)
       if (kinds_seen[k] == 0) fail($sformatf("no %s flit was seen", kind_name[k]));
+    $display("enc: %0d replayed flits counted on the PHY", replays_seen);
+    if (replays_seen == 0) fail("no replay was counted");
     $display("enc: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "enc: FAIL");
     $display("enc: PASS");

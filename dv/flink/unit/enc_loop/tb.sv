@@ -98,6 +98,7 @@ module tb;
       .fq_nak_kind(fq_nak_kind),
       .fq_nak_first(fq_nak_first),
       .fq_nak_cnt(fq_nak_cnt),
+      .phy_link_up(1'b1),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx_flit_start(phy_tx_flit_start),
       .phy_tx_data(phy_tx_data),

@@ -140,7 +140,7 @@ module tb;
       .fe_ev_gnak_sent   (ev[7]),
       .fr_ev_snak_rcvd   (ev[8]),
       .fr_ev_gnak_rcvd   (ev[9]),
-      .fr_ev_replayed    (ev[10]),
+      .fe_ev_replayed    (ev[10]),
       .fr_ev_timer_rewind(ev[11]),
       .ft_ev_framing     (ev[12]),
       .fe_init_sent      (fe_init_sent),

@@ -57,7 +57,6 @@ module tb;
   wire [7:0] fr_rewinds;
   wire fr_ev_snak_rcvd;
   wire fr_ev_gnak_rcvd;
-  wire fr_ev_replayed;
   wire fr_ev_timer_rewind;
 
   pal_fl_rpl dut (
@@ -96,7 +95,6 @@ module tb;
       .fr_rewinds(fr_rewinds),
       .fr_ev_snak_rcvd(fr_ev_snak_rcvd),
       .fr_ev_gnak_rcvd(fr_ev_gnak_rcvd),
-      .fr_ev_replayed(fr_ev_replayed),
       .fr_ev_timer_rewind(fr_ev_timer_rewind)
   );
 
@@ -109,7 +107,7 @@ module tb;
   longint m_oldest, m_next, m_gb_ptr, m_gb_end;
   bit m_active_q;
   int m_timer, m_fails;
-  bit e_progress, e_snak, e_gnak, e_replayed, e_timer, e_retrain_req;
+  bit e_progress, e_snak, e_gnak, e_timer, e_retrain_req;
 
   // Flits as written: payload share and beats, by number
   logic [95:0] w_share[longint];
@@ -174,7 +172,7 @@ module tb;
     m_gb_end = 0;
     m_timer = 0;
     m_fails = 0;
-    {e_progress, e_snak, e_gnak, e_replayed, e_timer, e_retrain_req} = '0;
+    {e_progress, e_snak, e_gnak, e_timer, e_retrain_req} = '0;
   endtask
 
   // Candidate of the model state: the go-back sweep, then the queue head
@@ -198,8 +196,7 @@ module tb;
     bit use_rx, ack_ok, gnak, snak, full, over, hit, run, rewind, counted, has;
     bit from_gb;
     longint cand, oldest_new, next_pre;
-    {e_progress, e_snak, e_gnak, e_replayed, e_timer, e_retrain_req} = '0;
-    e_replayed = a_rpl && a_rpl_valid;
+    {e_progress, e_snak, e_gnak, e_timer, e_retrain_req} = '0;
     has = m_cand(cand, from_gb);
     next_pre = m_next;
 
@@ -207,8 +204,7 @@ module tb;
       n_flush++;
       model_reset();
       m_active_q = a_active;
-      e_replayed = a_rpl && a_rpl_valid;
-      return;
+        return;
     end
 
     use_rx = a_rx;
@@ -311,14 +307,14 @@ module tb;
     if (int'(fr_unacked) != m_next - m_oldest)
       fail($sformatf("unacked %0d, model %0d", fr_unacked, m_next - m_oldest));
     if (fr_ack_progress != e_progress || fr_ev_snak_rcvd != e_snak || fr_ev_gnak_rcvd != e_gnak
-        || fr_ev_replayed != e_replayed || fr_ev_timer_rewind != e_timer)
+        || fr_ev_timer_rewind != e_timer)
       fail($sformatf(
            "events %b, model %b",
            {
-             fr_ack_progress, fr_ev_snak_rcvd, fr_ev_gnak_rcvd, fr_ev_replayed, fr_ev_timer_rewind
+             fr_ack_progress, fr_ev_snak_rcvd, fr_ev_gnak_rcvd, fr_ev_timer_rewind
            },
            {
-             e_progress, e_snak, e_gnak, e_replayed, e_timer
+             e_progress, e_snak, e_gnak, e_timer
            }
            ));
     if (int'(fr_rewinds) != m_fails) fail($sformatf("rewinds %0d, model %0d", fr_rewinds, m_fails));

@@ -51,7 +51,6 @@ module tb;
   wire [7:0] fr_rewinds;
   wire fr_ev_snak_rcvd;
   wire fr_ev_gnak_rcvd;
-  wire fr_ev_replayed;
   wire fr_ev_timer_rewind;
 
   pal_fl_tx u_tx (
@@ -113,7 +112,6 @@ module tb;
       .fr_rewinds(fr_rewinds),
       .fr_ev_snak_rcvd(fr_ev_snak_rcvd),
       .fr_ev_gnak_rcvd(fr_ev_gnak_rcvd),
-      .fr_ev_replayed(fr_ev_replayed),
       .fr_ev_timer_rewind(fr_ev_timer_rewind)
   );
 
