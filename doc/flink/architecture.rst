@@ -176,8 +176,7 @@ Replay controller
      - lnk
      - 8
      - The failed-replay count, for STATUS.
-   * - ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``,
-       ``fr_ev_timer_rewind``
+   * - ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``
      - lnk
      - 1 each
      - Counter events.
@@ -215,7 +214,7 @@ Encoder
      - 1 each
      - Pulse: an INIT or INIT_ACK was bound into a header. Combinational,
        as ``fe_new_take``.
-   * - ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``
+   * - ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``, ``fe_ev_replayed``
      - lnk
      - 1 each
      - Counter events.
@@ -460,7 +459,7 @@ tables above and at the block's ports.
        ``fr_beat_valid``, ``fr_beat_idx``, ``fr_beat_data``,
        ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
        ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
-       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``
+       ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``
    * - ``pal_fl_enc``
      - ``fk_active``, ``fk_flush``, ``fk_send_init``,
        ``fk_send_init_ack``, ``fk_tag``, ``fk_echo``, ``fk_ack_bound``,
@@ -473,7 +472,7 @@ tables above and at the block's ports.
      - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_tx_data``,
        ``fe_new_take``, ``fe_rpl_take``, ``fe_nak_take``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
-       ``fe_ev_gnak_sent``
+       ``fe_ev_gnak_sent``, ``fe_ev_replayed``
    * - ``pal_fl_dec``
      - ``phy_rx_valid``, ``phy_rx_flit_start``, ``phy_rx_data``,
        ``phy_link_up``, ``fr_oldest``, ``fr_next_tx``, ``fq_expected``
@@ -498,10 +497,10 @@ tables above and at the block's ports.
        ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``, ``fd_ev_uncorr``,
        ``fd_ev_crc_err``, ``fd_ev_hdr_err``, ``fd_ev_cut``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
-       ``fe_ev_gnak_sent``, ``ft_buffered``, ``ft_ev_framing``,
-       ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
-       ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
-       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``,
+       ``fe_ev_gnak_sent``, ``fe_ev_replayed``, ``ft_buffered``,
+       ``ft_ev_framing``, ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``,
+       ``fr_retrain_req``, ``fr_ack_progress``, ``fr_rewinds``,
+       ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``,
        ``fq_expected``, ``fq_deliver``, ``fq_held``, ``fq_ev_dup``
      - ``prdata``, ``pready``, ``pslverr``, ``irq``, ``phy_retrain_req``,
        ``fk_state``, ``fk_active``, ``fk_flush``, ``fk_linkup``,
@@ -571,6 +570,13 @@ the NAK it presented in that cycle. A registered pulse would name the NAK
 of the cycle before, and a NAK queue that changed its head in between
 would drop an unsent NAK. ``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are
 registered and high in cycle T+1.
+
+``fe_ev_replayed`` is high in cycle T+2, with the first beat of a data flit
+whose number has left before. The encoder keeps one past the highest
+number that has left since reset or the last flush, and a data flit whose
+number equals it advances it instead of counting. The count follows the
+PHY rather than the bind, so a muted flit (below) is counted only when it
+leaves.
 
 The encoder mutes a flit whose first beat would leave just after the link
 fell. When ``phy_link_up`` is low in cycle T or T+1, the flit still runs

@@ -225,10 +225,9 @@ cycles the flit would have taken. Such a flit was bound before the block
 reacted to the fall. Without this rule it could leave after a drop of one
 or two cycles, ahead of the go-back of the retrain. A data flit that is
 not sent this way has still been bound. It keeps its number, stays
-unacked and leaves with the go-back after the retrain, and a replayed one
-has already counted in REPLAYED. The PHY ignores beats while
-``phy_link_up`` is low, so a flit that was on the wire when the link fell
-is lost as well, and the go-back covers it.
+unacked and leaves with the go-back after the retrain. The PHY ignores
+beats while ``phy_link_up`` is low, so a flit that was on the wire when
+the link fell is lost as well, and the go-back covers it.
 
 A received flit is four beats, starting at a beat with
 ``phy_rx_flit_start`` and ``phy_rx_valid`` high and continuing on the next
@@ -575,8 +574,14 @@ unacked, new flits leave from the first boundary.
 A go-back with nothing unacked moves nothing. While a go-back runs, the
 replay pointer moves up to ``oldest`` whenever an ack passes it, and a
 selective NAK that arrives is queued and served after the go-back has
-ended. A new go-back while one runs restarts it from ``oldest``. Every
-replayed flit, selective or go-back, counts REPLAYED when it is bound.
+ended. A new go-back while one runs restarts it from ``oldest``.
+
+A data flit counts REPLAYED when its first beat leaves on the PHY and a
+flit with the same number has left before, since reset or the last flush.
+A flit whose first beat leaves in the cycle after a flush is judged
+against the numbers from before the flush. A new flit that was muted at a
+link fall (see PHY) has never left, so its first copy in the go-back is
+not counted.
 
 Replay timer and failed replays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
