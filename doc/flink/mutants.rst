@@ -84,6 +84,7 @@ Rows 5 and 10 were drawn on the shift step of the GF(2^8) multiply, when
 the encoder tail and the decoder's locator each had a copy of it. The
 multiply now sits once in ``rtl/flink/include/pal_fl_gf.vh``, and both rows
 point there, each still run against its own unit test. Both were killed
-again after the move (``scripts/mutants.py --block flink run --ids 5 9 10
-21 22 23 24 25``), as were the other rows whose files changed with it and
-with the retrain go-back.
+again after the move, and so were the rows whose files changed with it,
+with the retrain go-back and with the encoder's link-fall rule
+(``scripts/mutants.py --block flink run --ids 1 2 3 4 5 9 10 11 12 13 14
+15 21 22 23 24 25 --jobs 2``, 17 of 17 killed).
