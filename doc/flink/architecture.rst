@@ -586,7 +586,7 @@ Link control sees the fall only at the end of the cycle in which
 ``phy_link_up`` is low, so the encoder can bind a flit in that cycle and
 in the one before. After a drop of one or two cycles either flit would
 otherwise leave whole, after link-up and ahead of the go-back that
-already holds it. The test takes ``phy_link_up`` and its registered copy
+already holds it. The mute takes ``phy_link_up`` and its registered copy
 from the block's input straight into the register of ``phy_tx_valid``,
 which is a short path.
 

@@ -567,9 +567,9 @@ A go-back takes effect at the first boundary after the cycle in which it
 starts. The go-back of a retrain waits through the training, because no
 flit is bound outside ACTIVE. After link-up, the first flit the block sends
 is therefore the oldest unacked flit, bound at the first boundary in
-ACTIVE, and every unacked flit is replayed before any new flit leaves. A
-new flit that is waiting in the input buffer never leads. With nothing
-unacked, new flits leave from the first boundary.
+ACTIVE, and the go-back runs to its end before a new flit that waits in
+the input buffer leaves. With nothing unacked, new flits leave from the
+first boundary.
 
 A go-back with nothing unacked moves nothing. While a go-back runs, the
 replay pointer moves up to ``oldest`` whenever an ack passes it, and a
@@ -890,8 +890,9 @@ after it has seen ``phy_link_up`` low in RETRAIN. The sender has gone back
 to ``oldest`` at the start of the retrain, without counting a failed
 replay, and has emptied its selective FIFO, so its first flit after
 link-up is the oldest unacked one. The receiver empties its NAK queue and
-keeps E, D, H and its bitmap, and the replay and hole timers restart. The first replayed flit
-leaves within 8 cycles of the edge that samples ``phy_link_up`` high.
+keeps E, D, H and its bitmap, and the replay and hole timers restart. The
+first replayed flit leaves within 8 cycles of the edge that samples
+``phy_link_up`` high.
 Flits in the input buffer stay there, and delivery goes on during the
 retrain.
 
