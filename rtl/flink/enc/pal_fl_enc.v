@@ -296,17 +296,23 @@ module pal_fl_enc (
   // Count a data flit as replayed when its first beat leaves and its number
   // has left before. A new flit muted at a link fall never left, so its
   // go-back copy is the first of its number on the wire and is not counted.
+  // The numbers restart a cycle after a flush, from a local copy of it to
+  // keep load off the flush net. No flit is bound in the flush cycle, so no
+  // first beat falls in the cycle after it.
   wire [PAL_FL_SEQ_W-1:0] out_seq = hdr_s1[PAL_FL_HDR_SEQ_LSB+:PAL_FL_SEQ_W];
   wire out_data = run_q & (beat_q == FIRST_BEAT) & ~mute_now & (kind_q != KIND_GEN);
   reg [PAL_FL_SEQ_W-1:0] wire_next_q;
+  reg flush_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_next_q    <= SEQ_ZERO;
+      flush_q        <= 1'b0;
       fe_ev_replayed <= 1'b0;
     end else begin
+      flush_q        <= fk_flush;
       fe_ev_replayed <= out_data & (out_seq != wire_next_q);
-      if (fk_flush) wire_next_q <= SEQ_ZERO;
+      if (flush_q) wire_next_q <= SEQ_ZERO;
       else if (out_data & (out_seq == wire_next_q)) wire_next_q <= out_seq + 1'b1;
     end
   end
