@@ -288,8 +288,8 @@ module pal_fl_enc (
       mute_q    <= 1'b0;
     end else begin
       link_up_q <= phy_link_up;
-      if (pick_any) mute_q <= 1'b0;
-      else if (mute_now) mute_q <= 1'b1;
+      if (mute_now) mute_q <= 1'b1;
+      else if (beat_q == LAST_BEAT) mute_q <= 1'b0;
     end
   end
 
