@@ -422,10 +422,10 @@ laid out.
      - Cells
      - Registers
    * - ``pal_fl_rpl``
-     - 344 ps
+     - 392 ps
      - 113 ps
-     - 2,160
-     - 274
+     - 2,166
+     - 272
 
 Unit ports
 ----------
@@ -669,7 +669,12 @@ cutting beat was seen. At the first edge after reset no beat is taken.
 
 Synthesis of each unit alone meets 400 MHz at the ASAP7 slow corner with
 the bridge's constraints (``make flsynth-enc`` and ``make flsynth-dec``).
-Neither unit has been laid out.
+Neither unit has been laid out. The encoder's worst path before buffering
+starts at the ACK_BOUND input, which the constraints give a fifth of the
+period outside the unit, and runs through the control flit timer's compare
+and the boundary choice into the ack count. It had 184 ps before the
+link-fall mute was added. In the whole block ACK_BOUND comes from a
+register and the encoder keeps over 900 ps (Flit link synthesis).
 
 .. list-table::
    :header-rows: 1
@@ -681,10 +686,10 @@ Neither unit has been laid out.
      - Cells
      - Registers
    * - ``pal_fl_enc``
-     - 217 ps
-     - 184 ps
-     - 3,583
-     - 1,027
+     - 148 ps
+     - 1.8 ps
+     - 3,647
+     - 1,041
    * - ``pal_fl_dec``
      - 312 ps
      - 451 ps

@@ -26,17 +26,17 @@ Measured on the RTL in this tree. Slack is in ps and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 363
+     - 20.0
    * - Worst path slack before buffering
-     - 80.9
+     - 72.1
    * - Total negative slack before buffering
      - 0
    * - Cells
-     - 94,111
+     - 94,168
    * - Registers
-     - 15,331
+     - 15,343
    * - Cell area
-     - 47,326.2
+     - 47,324.6
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -50,22 +50,32 @@ Worst slack of each unit before buffering:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 203.4
+     - 83.3
    * - ``u_enc``
-     - 941.0
+     - 930.3
    * - ``u_lnk``
-     - 421.1
+     - 209.1
    * - ``u_rpl``
-     - 99.9
+     - 232.0
    * - ``u_rx``
-     - 80.9
+     - 72.1
    * - ``u_tx``
-     - 328.4
+     - 127.1
 
-The worst paths run from the receive sequencer's E through 30 levels into
-its NAK queue entries (``u_rx.u_nakq.q_live`` and ``q_end``). Before the
-hole timer's run search and the missing runs were registered ahead of the
-NAK queue, the same path missed by 248 ps before buffering, and the replay
+On the layout estimate the worst paths start at the flush register of
+link control and run through its buffer tree, which reaches over 200
+pins, into the lost-flit counters of the register block. Before buffering
+the worst paths run from the encoder's idle count through the boundary
+choice into the NAK queue entries of the receive sequencer
+(``u_rx.u_nakq.q_end``). The RTL before the retrain go-back and link-fall
+changes gave 363 ps on the layout estimate and 80.9 ps before buffering
+with the same command, and its flush register drove 14 pins before the
+tree against 32 here. Runs on the intermediate RTL of those changes gave
+214 ps and 88 ps on the layout estimate, each time on a path from the
+flush register, so that figure moves by a few hundred ps with how the
+flush net is buffered. Before the hole
+timer's run search and the missing runs were registered ahead of the NAK
+queue, the path from E missed by 248 ps before buffering, and the replay
 controller's presented flit missed by 168 ps (Receive sequencer and Replay
 controller in the flit link architecture).
 
