@@ -25,11 +25,6 @@ coverage_off -file "rtl/flink/tx/pal_fl_par_slice.v" -lines 25-96
 // elaborated and never at run time.
 coverage_off -file "rtl/flink/enc/pal_fl_enc_tail.v" -lines 28-45
 
-// The power function of the GF(2^8) include, evaluated for the localparam
-// powers of the decoder's frame and locator modules while the design is
-// elaborated and never at run time.
-coverage_off -file "rtl/flink/include/pal_fl_gf.vh" -lines 20-27
-
 // The default arm of the flit link state case. The state register only
 // takes the five named codes, so the arm for the three unused codes cannot
 // be reached.

@@ -222,7 +222,8 @@ The options that only the simulator takes (the random start state of
 ``enc_loop``, ``rx``, ``rx_small`` and ``fl_random_init``) are not given
 to Verilator, so those runs start from zero.
 
-The flit link adds these exclusions to ``cov/exclusions.vlt``:
+The flit link adds the exclusions below. All are in ``cov/exclusions.vlt``
+except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
 
 .. list-table::
    :header-rows: 1
@@ -240,10 +241,13 @@ The flit link adds these exclusions to ``cov/exclusions.vlt``:
      - 28 to 45
      - The constant function ``rem_coef``, as above
    * - ``rtl/flink/include/pal_fl_gf.vh``
-     - 20 to 27
+     - 23 to 31
      - The constant function ``gf_pow``, as above, used by the decoder's
-       frame and locator modules. The multiply ``gf_mul`` in the same file
-       runs in the encoder tail and the decoder and is counted.
+       frame and locator modules. It is excluded by a ``coverage_off``
+       comment in the file, because Verilator applies an exclusion of
+       ``cov/exclusions.vlt`` to the first inclusion of a file only. The
+       multiply ``gf_mul`` in the same file runs in the encoder tail and
+       the decoder and is counted.
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
      - 348
      - The ``default:`` arm of the link state case. The state register

@@ -16,7 +16,10 @@ function [7:0] gf_mul;
   end
 endfunction
 
-// Raise alpha to a power
+// Raise alpha to a power. Only localparams call it, so it never runs in
+// simulation. Coverage is turned off here rather than in the exclusion
+// file, which Verilator applies to the first inclusion of a file only.
+// verilator coverage_off
 function [7:0] gf_pow;
   input integer power;
   integer n;
@@ -25,3 +28,4 @@ function [7:0] gf_pow;
     for (n = 0; n < power; n = n + 1) gf_pow = gf_mul(gf_pow, PAL_FL_GF_ALPHA);
   end
 endfunction
+// verilator coverage_on
