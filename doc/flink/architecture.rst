@@ -176,8 +176,7 @@ Replay controller
      - lnk
      - 8
      - The failed-replay count, for STATUS.
-   * - ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``,
-       ``fr_ev_timer_rewind``
+   * - ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``
      - lnk
      - 1 each
      - Counter events.
@@ -215,7 +214,7 @@ Encoder
      - 1 each
      - Pulse: an INIT or INIT_ACK was bound into a header. Combinational,
        as ``fe_new_take``.
-   * - ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``
+   * - ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``, ``fe_ev_replayed``
      - lnk
      - 1 each
      - Counter events.
@@ -328,16 +327,17 @@ Link control
        completed. The units report what they held on ``ft_buffered``,
        ``fr_unacked`` and ``fq_held`` in the cycle of the pulse.
    * - ``fk_linkup``
-     - rpl, rx
+     - rx
      - 1
-     - Pulse: the link came back up after a retrain. The replay controller
-       goes back to the oldest unacked flit without counting it, and the
-       receive sequencer empties its NAK queue.
+     - Pulse: the link came back up after a retrain. The receive sequencer
+       empties its NAK queue.
    * - ``fk_retrain_start``
      - rpl
      - 1
      - Pulse: the link entered RETRAIN, on a request or on a fall of
-       ``phy_link_up``. The failed-replay count is cleared.
+       ``phy_link_up``. The failed-replay count is cleared, and the replay
+       controller goes back to the oldest unacked flit without counting
+       it.
    * - ``fk_send_init``, ``fk_send_init_ack``
      - enc
      - 1 each
@@ -401,6 +401,13 @@ end of the head range is kept in a register beside its first number and
 count, because a trim moves only the first number, and the test of whether
 an ack passes the range then needs no trim.
 
+The go-back that follows a retrain starts with ``fk_retrain_start``, not at
+link-up. Nothing is taken and no ack is used while the link is not ACTIVE,
+so the oldest unacked flit stays presented through the training and the
+encoder binds it at the first boundary in ACTIVE, ahead of a new flit that
+waits in the input buffer. Starting the go-back at link-up instead would
+present the flit one cycle too late for that boundary.
+
 Synthesis of the unit alone (``make flsynth-rpl``) meets 400 MHz at the
 ASAP7 slow corner with the bridge's constraints. The unit has not been
 laid out.
@@ -415,10 +422,10 @@ laid out.
      - Cells
      - Registers
    * - ``pal_fl_rpl``
-     - 344 ps
+     - 392 ps
      - 113 ps
-     - 2,160
-     - 274
+     - 2,166
+     - 272
 
 Unit ports
 ----------
@@ -442,7 +449,7 @@ tables above and at the block's ports.
        ``ft_beat_seq``, ``ft_beat_data``, ``ft_buffered``,
        ``ft_ev_framing``
    * - ``pal_fl_rpl``
-     - ``fk_active``, ``fk_flush``, ``fk_linkup``, ``fk_retrain_start``,
+     - ``fk_active``, ``fk_flush``, ``fk_retrain_start``,
        ``fk_replay_timer``, ``fk_retrain_thresh``, ``ft_new_seq``,
        ``ft_new_share``, ``ft_beat_valid``, ``ft_beat_idx``,
        ``ft_beat_seq``, ``ft_beat_data``, ``fe_new_take``,
@@ -452,7 +459,7 @@ tables above and at the block's ports.
        ``fr_beat_valid``, ``fr_beat_idx``, ``fr_beat_data``,
        ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
        ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
-       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``
+       ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``
    * - ``pal_fl_enc``
      - ``fk_active``, ``fk_flush``, ``fk_send_init``,
        ``fk_send_init_ack``, ``fk_tag``, ``fk_echo``, ``fk_ack_bound``,
@@ -461,11 +468,11 @@ tables above and at the block's ports.
        ``ft_beat_data``, ``fr_rpl_valid``, ``fr_rpl_seq``,
        ``fr_rpl_share``, ``fr_beat_valid``, ``fr_beat_idx``,
        ``fr_beat_data``, ``fr_next_tx``, ``fq_ack``, ``fq_nak_valid``,
-       ``fq_nak_kind``, ``fq_nak_first``, ``fq_nak_cnt``
+       ``fq_nak_kind``, ``fq_nak_first``, ``fq_nak_cnt``, ``phy_link_up``
      - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_tx_data``,
        ``fe_new_take``, ``fe_rpl_take``, ``fe_nak_take``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
-       ``fe_ev_gnak_sent``
+       ``fe_ev_gnak_sent``, ``fe_ev_replayed``
    * - ``pal_fl_dec``
      - ``phy_rx_valid``, ``phy_rx_flit_start``, ``phy_rx_data``,
        ``phy_link_up``, ``fr_oldest``, ``fr_next_tx``, ``fq_expected``
@@ -490,10 +497,10 @@ tables above and at the block's ports.
        ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``, ``fd_ev_uncorr``,
        ``fd_ev_crc_err``, ``fd_ev_hdr_err``, ``fd_ev_cut``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
-       ``fe_ev_gnak_sent``, ``ft_buffered``, ``ft_ev_framing``,
-       ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``, ``fr_retrain_req``,
-       ``fr_ack_progress``, ``fr_rewinds``, ``fr_ev_snak_rcvd``,
-       ``fr_ev_gnak_rcvd``, ``fr_ev_replayed``, ``fr_ev_timer_rewind``,
+       ``fe_ev_gnak_sent``, ``fe_ev_replayed``, ``ft_buffered``,
+       ``ft_ev_framing``, ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``,
+       ``fr_retrain_req``, ``fr_ack_progress``, ``fr_rewinds``,
+       ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``,
        ``fq_expected``, ``fq_deliver``, ``fq_held``, ``fq_ev_dup``
      - ``prdata``, ``pready``, ``pslverr``, ``irq``, ``phy_retrain_req``,
        ``fk_state``, ``fk_active``, ``fk_flush``, ``fk_linkup``,
@@ -563,6 +570,25 @@ the NAK it presented in that cycle. A registered pulse would name the NAK
 of the cycle before, and a NAK queue that changed its head in between
 would drop an unsent NAK. ``fe_ev_snak_sent`` and ``fe_ev_gnak_sent`` are
 registered and high in cycle T+1.
+
+``fe_ev_replayed`` is high in cycle T+2, with the first beat of a data flit
+whose number has left before. The encoder keeps one past the highest
+number that has left since reset or the last flush, and a data flit whose
+number equals it advances it instead of counting. The count follows the
+PHY rather than the bind, so a muted flit (below) is counted only when it
+leaves.
+
+The encoder mutes a flit whose first beat would leave just after the link
+fell. When ``phy_link_up`` is low in cycle T or T+1, the flit still runs
+its four cycles, so the sources stream their beats and the next boundary
+comes no earlier, but ``phy_tx_valid`` and ``phy_tx_flit_start`` stay low.
+Link control sees the fall only at the end of the cycle in which
+``phy_link_up`` is low, so the encoder can bind a flit in that cycle and
+in the one before. After a drop of one or two cycles either flit would
+otherwise leave whole, after link-up and ahead of the go-back that
+already holds it. The mute takes ``phy_link_up`` and its registered copy
+from the block's input straight into the register of ``phy_tx_valid``,
+which is a short path.
 
 Bit 0 of an INIT_ACK's SEQ field, the sender-active bit, is ``fk_active``
 at the boundary. The contract has no separate signal for it. In INIT it is
@@ -643,7 +669,12 @@ cutting beat was seen. At the first edge after reset no beat is taken.
 
 Synthesis of each unit alone meets 400 MHz at the ASAP7 slow corner with
 the bridge's constraints (``make flsynth-enc`` and ``make flsynth-dec``).
-Neither unit has been laid out.
+Neither unit has been laid out. The encoder's worst path before buffering
+starts at the ACK_BOUND input, which the constraints give a fifth of the
+period outside the unit, and runs through the control flit timer's compare
+and the boundary choice into the ack count. It had 184 ps before the
+link-fall mute was added. In the whole block ACK_BOUND comes from a
+register and the encoder keeps over 900 ps (Flit link synthesis).
 
 .. list-table::
    :header-rows: 1
@@ -655,10 +686,10 @@ Neither unit has been laid out.
      - Cells
      - Registers
    * - ``pal_fl_enc``
-     - 217 ps
-     - 184 ps
-     - 3,583
-     - 1,027
+     - 148 ps
+     - 1.8 ps
+     - 3,647
+     - 1,041
    * - ``pal_fl_dec``
      - 312 ps
      - 451 ps

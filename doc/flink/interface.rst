@@ -217,11 +217,17 @@ between flits when nothing is sent. A flit once started always leaves
 whole. Flits go out in DOWN, RETRAIN and FAILED never, in INIT only as INIT
 and INIT_ACK, and in ACTIVE of every kind.
 
-A flit starts only while the block sees the link up. The block may start a
-flit in the two cycles after ``phy_link_up`` falls, before it has reacted.
-The PHY ignores beats while ``phy_link_up`` is low, so such a flit, and one
-that was on the wire when the link fell, is lost, and the replay after the
-retrain covers it.
+A flit starts only while the block sees the link up. The first beat of a
+flit leaves two cycles after the boundary that binds it. If
+``phy_link_up`` is low in the cycle of that boundary or in the next one,
+no beat of the flit leaves, and ``phy_tx_valid`` stays low for the four
+cycles the flit would have taken. Such a flit was bound before the block
+reacted to the fall. Without this rule it could leave after a drop of one
+or two cycles, ahead of the go-back of the retrain. A data flit that is
+not sent this way has still been bound. It keeps its number, stays
+unacked and leaves with the go-back after the retrain. The PHY ignores
+beats while ``phy_link_up`` is low, so a flit that was on the wire when
+the link fell is lost as well, and the go-back covers it.
 
 A received flit is four beats, starting at a beat with
 ``phy_rx_flit_start`` and ``phy_rx_valid`` high and continuing on the next
@@ -555,18 +561,27 @@ back starts on:
 * a used go-back NAK (counts GNAK_RCVD);
 * expiry of the replay timer (counts TIMER_REWIND);
 * a selective NAK that finds the FIFO full;
-* link-up after a retrain.
+* the start of a retrain, in the cycle the block enters RETRAIN.
 
 A go-back takes effect at the first boundary after the cycle in which it
-starts. The go-back at link-up starts in the first ACTIVE cycle, so a new
-flit that is ready at a boundary in that cycle leaves ahead of the
-replayed flits.
+starts. The go-back of a retrain waits through the training, because no
+flit is bound outside ACTIVE. After link-up, the first flit the block sends
+is therefore the oldest unacked flit, bound at the first boundary in
+ACTIVE, and the go-back runs to its end before a new flit that waits in
+the input buffer leaves. With nothing unacked, new flits leave from the
+first boundary.
 
 A go-back with nothing unacked moves nothing. While a go-back runs, the
 replay pointer moves up to ``oldest`` whenever an ack passes it, and a
 selective NAK that arrives is queued and served after the go-back has
-ended. A new go-back while one runs restarts it from ``oldest``. Every
-replayed flit, selective or go-back, counts REPLAYED when it is bound.
+ended. A new go-back while one runs restarts it from ``oldest``.
+
+A data flit counts REPLAYED when its first beat leaves on the PHY and a
+flit with the same number has left before, since reset or the last flush.
+A flit whose first beat leaves in the cycle after a flush is judged
+against the numbers from before the flush. A new flit that was muted at a
+link fall (see PHY) has never left, so its first copy in the go-back is
+not counted.
 
 Replay timer and failed replays
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -578,7 +593,7 @@ REPLAY_TIMER cycles since its last restart it expires and starts a
 go-back. A used go-back NAK and an expiry in the same cycle make one
 go-back, counted in GNAK_RCVD only.
 
-Every go-back with something unacked, except the one at link-up after a
+Every go-back with something unacked, except the one at the start of a
 retrain, adds one to the failed-replay count (STATUS.REWINDS, stops at
 255). The count is cleared by ack progress and when a retrain starts, and
 it is held at zero while nothing transmitted is unacked, so a block that
@@ -871,11 +886,13 @@ for a fifth fails the link.
 
 The block returns to ACTIVE at the first edge that samples
 ``phy_link_up`` high, ``phy_retrain_req`` low and ``phy_retrain_ack`` low
-after it has seen ``phy_link_up`` low in RETRAIN. The sender goes back to
-``oldest`` without counting a failed replay and empties its selective
-FIFO, the receiver empties its NAK queue and keeps E, D, H and its
-bitmap, and the replay and hole timers restart. The first replayed flit
-leaves within 8 cycles of the edge that samples ``phy_link_up`` high.
+after it has seen ``phy_link_up`` low in RETRAIN. The sender has gone back
+to ``oldest`` at the start of the retrain, without counting a failed
+replay, and has emptied its selective FIFO, so its first flit after
+link-up is the oldest unacked one. The receiver empties its NAK queue and
+keeps E, D, H and its bitmap, and the replay and hole timers restart. The
+first replayed flit leaves within 8 cycles of the edge that samples
+``phy_link_up`` high.
 Flits in the input buffer stay there, and delivery goes on during the
 retrain.
 
@@ -1254,9 +1271,10 @@ follows. Where the order is free, a test must accept either order.
      - The pointer moves up to ``oldest``. A replayed flit already bound
        is sent.
    * - Retrain during a replay
-     - The flit on the wire finishes or is lost with the link. At link-up
-       the sender goes back to ``oldest`` without counting it, and the
-       selective FIFO is emptied.
+     - The flit on the wire finishes or is lost with the link. When the
+       retrain starts, the sender goes back to ``oldest`` without counting
+       it and empties the selective FIFO. After link-up the go-back takes
+       the first boundary.
    * - Link-up fall and retrain request
      - One retrain.
    * - Flush with flits in the input buffer

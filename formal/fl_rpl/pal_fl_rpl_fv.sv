@@ -6,7 +6,6 @@ module pal_fl_rpl_fv (
     input logic s_axis_tlast,
     input logic fk_active,
     input logic fk_flush,
-    input logic fk_linkup,
     input logic fk_retrain_start,
     input logic [15:0] fk_replay_timer,
     input logic [7:0] fk_retrain_thresh,
@@ -70,7 +69,6 @@ module pal_fl_rpl_fv (
   wire [7:0] fr_rewinds;
   wire fr_ev_snak_rcvd;
   wire fr_ev_gnak_rcvd;
-  wire fr_ev_replayed;
   wire fr_ev_timer_rewind;
 
   pal_fl_tx_ctl #(
@@ -117,7 +115,6 @@ module pal_fl_rpl_fv (
       .rst_n(rst_n),
       .fk_active(fk_active),
       .fk_flush(fk_flush),
-      .fk_linkup(fk_linkup),
       .fk_retrain_start(fk_retrain_start),
       .fk_replay_timer(fk_replay_timer),
       .fk_retrain_thresh(fk_retrain_thresh),
@@ -149,7 +146,6 @@ module pal_fl_rpl_fv (
       .fr_rewinds(fr_rewinds),
       .fr_ev_snak_rcvd(fr_ev_snak_rcvd),
       .fr_ev_gnak_rcvd(fr_ev_gnak_rcvd),
-      .fr_ev_replayed(fr_ev_replayed),
       .fr_ev_timer_rewind(fr_ev_timer_rewind)
   );
 
