@@ -433,11 +433,11 @@ cycle, from the candidates of the cycle before. The queue whose packet the
 port is reading counts as a candidate only if it holds a second complete
 packet. A port with no packet in progress commits its proposal while its
 output FIFO holds fewer than 3 cells. A port whose packet's last cell
-returns in a cycle has no packet in progress from the next cycle. The
-registered ``pause`` is thus sampled two cycles before the commit, and
-shaper and deficit state one cycle before. A commit is never
-undone: a packet once chosen is sent even if its class is paused or its
-shaper runs dry before its first beat.
+returns in a cycle has no packet in progress from the next cycle. A
+commit in cycle X uses candidates formed in cycle X - 2, from ``pause`` as
+sampled at edge X - 3. A commit is never undone: a packet once chosen is
+sent even if its class is paused or its shaper runs dry before its first
+beat.
 
 Order
 -----
