@@ -394,7 +394,9 @@ held. ``to_choose`` is high while fewer than 3 cells are held.
 
 The first beat of a packet is presented when the FIFO holds its last cell,
 or holds at least one of its cells and either a second cell or the port's
-next read is in flight. Take the start in cycle s, with the first beat in
+next read is in flight. A read is in flight from the cycle its
+``ts_rd*_valid`` is high until its return, so the start can be decided in
+the cycle of the request itself. Take the start in cycle s, with the first beat in
 cycle s + 1 and the second cell's read in flight. That read returns in
 cycle s + 2, the third cell's read is granted then, and after a delay of W
 the third cell is in the FIFO in cycle s + 6 + W. Its first beat is beat 17
