@@ -6,6 +6,7 @@ TM_FILES := rtl/pal_tm.f
 # Expected macros: two data macros and one side macro in each of 16 banks
 TM_MACROS := fakeram7_256x256:32 fakeram7_256x32:16
 TM_SIDE_LIB = $(SYN_LIB_DIR)/fakeram7_256x32.lib
+TM_MACRO_MODELS = $(MACRO_MODELS) dv/models/fakeram7_256x32.v
 
 # Units with RTL, each with rtl/tm/<unit>/<unit>.f and top pal_tm_<unit>.
 # A unit is listed in the landing that brings its RTL.
@@ -95,14 +96,14 @@ tm-elab:
 	@for u in $(TM_UNITS); do \
 	  printf '%s\n' '+incdir+$(TM_INC)' '-f rtl/common/common.f' "-f rtl/tm/$$u/$$u.f" > $(BUILD)/elab/pal_tm_$$u.f; \
 	  echo "elab: pal_tm_$$u"; \
-	  $(call elab_run,pal_tm_$$u,$(BUILD)/elab/pal_tm_$$u.f,$(MACRO_MODELS)) > $(BUILD)/elab/pal_tm_$$u.log 2>&1; \
+	  $(call elab_run,pal_tm_$$u,$(BUILD)/elab/pal_tm_$$u.f,$(TM_MACRO_MODELS)) > $(BUILD)/elab/pal_tm_$$u.log 2>&1; \
 	  status=$$?; cat $(BUILD)/elab/pal_tm_$$u.log; \
 	  if [ $$status -ne 0 ]; then echo "elab: pal_tm_$$u failed"; exit 1; fi; \
 	  if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/pal_tm_$$u.log; then echo "elab: findings in the pal_tm_$$u log"; exit 1; fi; \
 	done
 	@if [ -z "$(TM_TOP)" ]; then echo "tm-elab: pal_tm is not listed, the block was not read whole"; exit 0; fi; \
 	echo "elab: $(TM_TOP) from $(TM_FILES)"; \
-	$(call elab_run,$(TM_TOP),$(TM_FILES),$(MACRO_MODELS)) > $(BUILD)/elab/$(TM_TOP).log 2>&1; \
+	$(call elab_run,$(TM_TOP),$(TM_FILES),$(TM_MACRO_MODELS)) > $(BUILD)/elab/$(TM_TOP).log 2>&1; \
 	status=$$?; cat $(BUILD)/elab/$(TM_TOP).log; \
 	if [ $$status -ne 0 ]; then echo "elab: $(TM_TOP) failed"; exit 1; fi; \
 	if grep -E -q '$(ELAB_FINDINGS)' $(BUILD)/elab/$(TM_TOP).log; then echo "elab: findings in the $(TM_TOP) log"; exit 1; fi; \
