@@ -106,10 +106,9 @@ consecutive cell numbers fall in consecutive banks. Each bank is two
      - (none)
      - Written as zero.
 
-Note that ``pal_ram_sp`` maps arrays above 4,096 bits to the 256 x 256
-macro only. The side field needs the wrapper to map a 256 x 32 array to
-``fakeram7_256x32``, a simulation model of that macro in ``dv/models``, and
-its library in synthesis (``tm.mk`` adds it).
+The side fields of a bank are one 256 x 32 array, which ``pal_ram_sp``
+maps to ``fakeram7_256x32``. Its simulation model is in ``dv/models``, and
+``tm.mk`` adds its library to synthesis and its model to elaboration.
 
 A read tag travels with every read and returns with its data.
 
