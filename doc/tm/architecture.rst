@@ -106,10 +106,9 @@ consecutive cell numbers fall in consecutive banks. Each bank is two
      - (none)
      - Written as zero.
 
-Note that ``pal_ram_sp`` maps arrays above 4,096 bits to the 256 x 256
-macro only. The side field needs the wrapper to map a 256 x 32 array to
-``fakeram7_256x32``, a simulation model of that macro in ``dv/models``, and
-its library in synthesis (``tm.mk`` adds it).
+The side fields of a bank are one 256 x 32 array, which ``pal_ram_sp``
+maps to ``fakeram7_256x32``. Its simulation model is in ``dv/models``, and
+``tm.mk`` adds its library to synthesis and its model to elaboration.
 
 A read tag travels with every read and returns with its data.
 
@@ -394,7 +393,9 @@ held. ``to_choose`` is high while fewer than 3 cells are held.
 
 The first beat of a packet is presented when the FIFO holds its last cell,
 or holds at least one of its cells and either a second cell or the port's
-next read is in flight. Take the start in cycle s, with the first beat in
+next read is in flight. A read is in flight from the cycle its
+``ts_rd*_valid`` is high until its return, so the start can be decided in
+the cycle of the request itself. Take the start in cycle s, with the first beat in
 cycle s + 1 and the second cell's read in flight. That read returns in
 cycle s + 2, the third cell's read is granted then, and after a delay of W
 the third cell is in the FIFO in cycle s + 6 + W. Its first beat is beat 17
