@@ -112,13 +112,21 @@ module pal_lnk_chk (
   ) == ACTIVE)
   else $error("pal_lnk: lk_retrain_start outside RETRAIN entry");
 
+  // A requested retrain waits for the packer, a link fall does not
   a_retrain_after_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_retrain_start |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) lk_retrain_start && $past(
+      phy_link_up
+  ) |-> $past(
       pk_tx_idle
   ) && !$past(
       lk_tx_en
   ))
   else $error("pal_lnk: retrain entered with the packer busy");
+
+  a_retrain_at_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_state == ACTIVE && !phy_link_up |=>
+      lk_state != ACTIVE)
+  else $error("pal_lnk: ACTIVE kept after the link fell");
 
   a_relink :
   assert property (@(posedge clk) disable iff (!rst_n) lk_relink |-> lk_state == ACTIVE && $past(
@@ -133,10 +141,14 @@ module pal_lnk_chk (
   else $error("pal_lnk: lk_tx_en outside ACTIVE");
 
   // Retrain handshake order
+  // The request is registered from a cycle with the link up, and the link
+  // can fall under it in the cycle it rises
   a_req_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       phy_retrain_req
-  ) |-> lk_retrain_start && phy_link_up)
+  ) |-> lk_retrain_start && $past(
+      phy_link_up
+  ))
   else $error("pal_lnk: phy_retrain_req rose outside RETRAIN entry");
 
   a_req_held :

@@ -212,7 +212,7 @@ module pal_pack_sched_chk (
     input logic hold_wait,
     input logic hold_empty,
     input logic hold_go,
-    input logic hold_drop,
+    input logic link_stop,
     input logic ahead_go,
     input logic ahead_busy,
     input logic ctrl_go,
@@ -243,10 +243,11 @@ module pal_pack_sched_chk (
   a_ahead_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_go |-> lk_state == RETRAIN && retrain_q && hold_empty && !fetch_busy && !pipe_busy);
-  // A retrain starts with the packer idle, so no flit fetched ahead in an
-  // earlier retrain can still be on its way to the hold
-  a_ahead_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_drop |-> !ahead_busy);
+  // A stop at link fall leaves the fetch, beat and hold stages empty, so no
+  // flit fetched ahead in an earlier retrain is still on its way to the hold
+  a_stop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_stop |=> !fetch_busy && !pipe_busy && !ahead_busy && hold_empty);
   a_ahead_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       ahead_go |-> !(ctrl_go || replay_go || new_go || normal_go));
@@ -289,7 +290,7 @@ bind pal_pack_sched pal_pack_sched_chk u_pal_pack_sched_chk (
     .hold_wait(hold_wait),
     .hold_empty(hold_empty),
     .hold_go(hold_go),
-    .hold_drop(hold_drop),
+    .link_stop(link_stop),
     .ahead_go(ahead_go),
     .ahead_busy(ahead_busy),
     .ctrl_go(ctrl_go),
@@ -372,7 +373,7 @@ endmodule
 bind pal_pack_beat pal_pack_beat_chk u_pal_pack_beat_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .lk_flush(lk_flush),
+    .lk_flush(clear),
     .tag_valid(tag_valid),
     .tag_beat(tag_beat),
     .tag_ahead(tag_ahead),

@@ -19,6 +19,7 @@ module pal_rpl_chk #(
     input logic rc_ack_valid,
     input logic lk_flush,
     input logic lk_retrain_start,
+    input logic link_fall,
     input logic [6:0] lk_cfg_window,
     input logic rp_window_open,
     input logic [SEQ_W-1:0] rp_next_seq,
@@ -203,7 +204,7 @@ module pal_rpl_chk #(
 
   a_rpl_withdraw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && !pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      rp_rpl_valid && !pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           |=> rp_rpl_valid || rp_timer_replay)
   else $error("rpl: descriptor withdrawn without an ack, rewind or flush");
 
@@ -226,7 +227,7 @@ module pal_rpl_chk #(
   // Replay order
   a_order_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      rp_rpl_valid && pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           |=> rp_timer_replay || rp_send_seq == seq_t'($past(
       rp_rpl_seq
   ) + 1'b1) || (rp_send_seq == rp_next_seq && seq_t'($past(
@@ -238,7 +239,7 @@ module pal_rpl_chk #(
 
   a_order_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rp_rpl_valid && pk_rpl_take) && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      !(rp_rpl_valid && pk_rpl_take) && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           && rp_send_seq != rp_next_seq && !rp_flush_busy
           |=> rp_timer_replay || rp_send_seq == $past(
       rp_send_seq
@@ -326,6 +327,7 @@ bind pal_rpl pal_rpl_chk #(
     .rc_ack_valid(rc_ack_valid),
     .lk_flush(lk_flush),
     .lk_retrain_start(lk_retrain_start),
+    .link_fall(link_fall),
     .lk_cfg_window(lk_cfg_window),
     .rp_window_open(rp_window_open),
     .rp_next_seq(rp_next_seq),

@@ -282,9 +282,11 @@ module pal_lnk (
             end else begin
               state_next = PAL_LK_DOWN;
             end
-          end else if (retrain_pending && retrain_pending_s2 && retrain_wanted && pk_tx_idle) begin
-            // The stop has been seen for two cycles, so a flit started just
-            // before lk_tx_en fell shows in pk_tx_idle
+          end else if (!phy_link_up || (retrain_pending && retrain_pending_s2 && pk_tx_idle)) begin
+            // A requested stop waits until it has been seen for two cycles, so
+            // a flit started just before lk_tx_en fell shows in pk_tx_idle. A
+            // fallen link carries nothing more, so it is left at once and the
+            // packer drops its flits while the replay is prepared.
             if (retrain_over_limit) begin
               state_next = PAL_LK_FAILED;
               go_failed  = 1'b1;
@@ -457,8 +459,8 @@ module pal_lnk (
       if (go_retrain && phy_link_up && !link_seen_down) phy_retrain_req <= 1'b1;
       else if (phy_retrain_ack) phy_retrain_req <= 1'b0;
 
-      // Remember a link loss from the stop in ACTIVE until the relink, so a
-      // short drop before RETRAIN is entered still counts as the retrain
+      // Remember a link loss until the relink, so a drop of one cycle still
+      // counts as the retrain
       if (relink_now || go_active || (state_next != PAL_LK_ACTIVE && state_next != PAL_LK_RETRAIN))
         link_seen_down <= 1'b0;
       else if (!phy_link_up) link_seen_down <= 1'b1;

@@ -152,7 +152,7 @@ module pal_pack (
 
   // Replayed flit held in the beat stage
   wire hold_go;
-  wire hold_drop;
+  wire link_stop;
   wire hold_wait;
   wire hold_empty;
   wire ahead_busy;
@@ -170,6 +170,9 @@ module pal_pack (
     if (!rst_n) flush_pend <= 1'b0;
     else flush_pend <= flush_hold && !flush_apply;
   end
+
+  // Empty the pipeline on a flush or a stop at link fall
+  wire pipe_clear = flush_apply || link_stop;
 
   // Step tags at the read data
   wire fetch_busy;
@@ -258,13 +261,13 @@ module pal_pack (
       .job_active(job_active),
       .job_ahead(job_ahead),
       .hold_go(hold_go),
-      .hold_drop(hold_drop)
+      .link_stop(link_stop)
   );
 
   pal_pack_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_flush(flush_apply),
+      .clear(pipe_clear),
       .job_go(job_go),
       .job_kind(job_kind),
       .job_seq(job_seq),
@@ -305,7 +308,7 @@ module pal_pack (
   pal_pack_beat u_beat (
       .clk(clk),
       .rst_n(rst_n),
-      .lk_flush(flush_apply),
+      .clear(pipe_clear),
       .lk_state(lk_state),
       .lk_tx_en(lk_tx_en),
       .phy_link_up(phy_link_up),
@@ -331,7 +334,6 @@ module pal_pack (
       .tag_active(tag_active),
       .tag_ahead(tag_ahead),
       .hold_go(hold_go),
-      .hold_drop(hold_drop),
       .hold_wait(hold_wait),
       .hold_empty(hold_empty),
       .beat_busy(beat_busy),

@@ -3,7 +3,7 @@
 module pal_pack_beat (
     clk,
     rst_n,
-    lk_flush,
+    clear,
     lk_state,
     lk_tx_en,
     phy_link_up,
@@ -29,7 +29,6 @@ module pal_pack_beat (
     tag_active,
     tag_ahead,
     hold_go,
-    hold_drop,
     hold_wait,
     hold_empty,
     beat_busy,
@@ -84,7 +83,7 @@ module pal_pack_beat (
 
   input wire clk;
   input wire rst_n;
-  input wire lk_flush;
+  input wire clear;
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_tx_en;
   input wire phy_link_up;
@@ -110,7 +109,6 @@ module pal_pack_beat (
   input wire tag_active;
   input wire tag_ahead;
   input wire hold_go;
-  input wire hold_drop;
   output wire hold_wait;
   output wire hold_empty;
   output wire beat_busy;
@@ -181,7 +179,7 @@ module pal_pack_beat (
       hold_type <= {PAL_CLASS_W{1'b0}};
       hold_slots <= {PAL_SLOT_W{1'b0}};
       hold_eop <= {PAL_EOP_W{1'b0}};
-    end else if (lk_flush || (hold_drop && hold_wait)) begin
+    end else if (clear) begin
       hold_count   <= {HOLD_CNT_W{1'b0}};
       hold_sending <= 1'b0;
     end else begin
@@ -251,7 +249,7 @@ module pal_pack_beat (
       s1_echo <= {PAL_TAG_W{1'b0}};
       s1_active <= 1'b0;
       pk_fields_take <= 1'b0;
-    end else if (lk_flush) begin
+    end else if (clear) begin
       live <= 1'b0;
       ahead_direct <= 1'b0;
       s1_valid <= 1'b0;
@@ -353,10 +351,10 @@ module pal_pack_beat (
       pk_flit_sent <= 1'b0;
       pk_nak_sent <= 1'b0;
     end else begin
-      phy_tx_valid <= s1_valid && phy_link_up && !lk_flush;
-      phy_tx_flit_start <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_HEADER;
-      pk_flit_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_LAST;
-      pk_nak_sent <= s1_valid && phy_link_up && !lk_flush && s1_index == BEAT_LAST && nak_q;
+      phy_tx_valid <= s1_valid && phy_link_up && !clear;
+      phy_tx_flit_start <= s1_valid && phy_link_up && !clear && s1_index == BEAT_HEADER;
+      pk_flit_sent <= s1_valid && phy_link_up && !clear && s1_index == BEAT_LAST;
+      pk_nak_sent <= s1_valid && phy_link_up && !clear && s1_index == BEAT_LAST && nak_q;
     end
   end
 

@@ -3,7 +3,7 @@
 module pal_pack_fetch (
     clk,
     rst_n,
-    lk_flush,
+    clear,
     job_go,
     job_kind,
     job_seq,
@@ -70,7 +70,7 @@ module pal_pack_fetch (
 
   input wire clk;
   input wire rst_n;
-  input wire lk_flush;
+  input wire clear;
   input wire job_go;
   input wire [KIND_W-1:0] job_kind;
   input wire [PAL_SEQ_W-1:0] job_seq;
@@ -190,7 +190,7 @@ module pal_pack_fetch (
       job_echo_q <= {PAL_TAG_W{1'b0}};
       job_active_q <= 1'b0;
       job_ahead_q <= 1'b0;
-    end else if (lk_flush) begin
+    end else if (clear) begin
       job_valid <= 1'b0;
     end else begin
       job_valid  <= issue && step != last_step;
@@ -219,7 +219,7 @@ module pal_pack_fetch (
       pk_rd_valid <= 1'b0;
       pk_rd_cell  <= {PAL_TX_CELL_W{1'b0}};
     end else begin
-      pk_rd_valid <= read && !lk_flush;
+      pk_rd_valid <= read && !clear;
       if (read) pk_rd_cell <= read_cell;
     end
   end
@@ -250,7 +250,7 @@ module pal_pack_fetch (
       valid_pipe <= {(DEPTH + 1) {1'b0}};
       ahead_pipe <= {(DEPTH + 1) {1'b0}};
       tag_pipe   <= {(DEPTH + 1) * TAG_W{1'b0}};
-    end else if (lk_flush) begin
+    end else if (clear) begin
       valid_pipe <= {(DEPTH + 1) {1'b0}};
       ahead_pipe <= {(DEPTH + 1) {1'b0}};
     end else begin

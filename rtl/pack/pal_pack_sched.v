@@ -66,7 +66,7 @@ module pal_pack_sched (
     job_active,
     job_ahead,
     hold_go,
-    hold_drop
+    link_stop
 );
 
   `include "pal_params.vh"
@@ -160,7 +160,7 @@ module pal_pack_sched (
   output reg job_active;
   output wire job_ahead;
   output wire hold_go;
-  output wire hold_drop;
+  output wire link_stop;
 
   // Carry cell and per-class scheduling state
   reg carry_valid;
@@ -168,6 +168,7 @@ module pal_pack_sched (
   reg [START_W-1:0] carry_slots;
   reg [PAL_TX_CELL_W-1:0] carry_cell;
   reg carry_eop;
+  reg carry_reload;
   reg [PAL_CLASSES-1:0] open_packet;
   reg [PAL_CLASSES-1:0] drain;
   reg [PAL_CLASSES*DEFICIT_W-1:0] deficit;
@@ -276,13 +277,22 @@ module pal_pack_sched (
   // Skip the first cycle of a retrain, in which the replay descriptor can
   // still be the one from before the pointer moved to the oldest flit
   reg retrain_q;
+  reg active_q;
   wire retrain_state = lk_state == PAL_LK_RETRAIN;
-  assign hold_drop = retrain_state && !retrain_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) retrain_q <= 1'b0;
-    else retrain_q <= retrain_state;
+    if (!rst_n) begin
+      retrain_q <= 1'b0;
+      active_q  <= 1'b0;
+    end else begin
+      retrain_q <= retrain_state;
+      active_q  <= lk_state == PAL_LK_ACTIVE;
+    end
   end
+
+  // Stop every flit in the fetch, beat and hold stages as ACTIVE ends in
+  // RETRAIN or FAILED. A flit cut there is replayed, never finished.
+  assign link_stop = active_q && (retrain_state || lk_state == PAL_LK_FAILED);
 
   // Boundary priority
   wire can_commit = !fetch_busy && !lk_flush && phy_link_up;
@@ -361,7 +371,7 @@ module pal_pack_sched (
     job_start = new_start;
     job_cells = new_cells;
     job_count = new_count;
-    job_carry_in = carry_valid;
+    job_carry_in = carry_valid && !carry_reload;
     job_carry_out = carry_next;
     job_echo = {PAL_TAG_W{1'b0}};
     job_active = 1'b0;
@@ -446,6 +456,7 @@ module pal_pack_sched (
       carry_slots <= {START_W{1'b0}};
       carry_cell <= {PAL_TX_CELL_W{1'b0}};
       carry_eop <= 1'b0;
+      carry_reload <= 1'b0;
       open_packet <= {PAL_CLASSES{1'b0}};
       drain <= {PAL_CLASSES{1'b0}};
       deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
@@ -458,6 +469,7 @@ module pal_pack_sched (
       refill_s1 <= {PAL_CLASSES * DEFICIT_W{1'b0}};
     end else if (lk_flush) begin
       carry_valid <= 1'b0;
+      carry_reload <= 1'b0;
       open_packet <= {PAL_CLASSES{1'b0}};
       drain <= drain | open_packet;
       deficit <= {PAL_CLASSES * DEFICIT_W{1'b0}};
@@ -471,6 +483,11 @@ module pal_pack_sched (
       pick_eligible_s1 <= eligible;
       fit_s1 <= fit_cells;
       refill_s1 <= refill;
+      // Read the carry cell again in the next new flit after a stop, because
+      // a stopped flit may not have brought its slots to the carry register
+      if (link_stop && (fetch_busy || pipe_busy)) carry_reload <= 1'b1;
+      else if (new_go) carry_reload <= 1'b0;
+
       if (new_go) begin
         carry_valid <= carry_next;
         carry_class <= new_class;

@@ -16,6 +16,7 @@ module pal_rpl (
     lk_state,
     lk_flush,
     lk_retrain_start,
+    phy_link_up,
     lk_cfg_window,
     lk_cfg_replay_timer,
     lk_cfg_replay_thresh,
@@ -76,6 +77,7 @@ module pal_rpl (
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_flush;
   input wire lk_retrain_start;
+  input wire phy_link_up;
   input wire [PAL_WINDOW_W-1:0] lk_cfg_window;
   input wire [PAL_TIMER_W-1:0] lk_cfg_replay_timer;
   input wire [PAL_THRESH_W-1:0] lk_cfg_replay_thresh;
@@ -139,6 +141,8 @@ module pal_rpl (
   // Read stage of the two rings
   reg rd_valid_s1;
   reg [SEQ_W-1:0] rd_seq_s1;
+  reg rd_fresh_s1;
+  reg [DESC_W-1:0] commit_desc_s1;
   reg walk_valid_s1;
   reg walk_lost_s1;
   wire [DESC_W-1:0] rd_desc;
@@ -161,6 +165,7 @@ module pal_rpl (
   wire ack_ok;
   wire nak;
   wire [SEQ_W-1:0] oldest_ack;
+  wire link_fall;
   wire retrain_move;
   wire flush_done;
   wire unacked_now;
@@ -214,7 +219,10 @@ module pal_rpl (
       && (ack_off <= unacked_span);
   assign nak = rc_ack_valid && rc_ack_nak && !flushing && !lk_flush;
   assign oldest_ack = ack_ok ? ack_next : oldest;
-  assign retrain_move = lk_retrain_start && !flushing && !lk_flush;
+  // Rewind for a retrain as soon as the link falls in ACTIVE, a cycle ahead
+  // of the state change, so the first replayed flit is ready by link-up
+  assign link_fall = (lk_state == PAL_LK_ACTIVE) && !phy_link_up;
+  assign retrain_move = (lk_retrain_start || link_fall) && !flushing && !lk_flush;
 
   // Run the replay timer in ACTIVE while flits are unacked. A timer register
   // of 0 expires in every running cycle, like 1.
@@ -246,8 +254,10 @@ module pal_rpl (
     walk_nxt = walk_seq + {{(SEQ_W - 1) {1'b0}}, walk_go};
     ptr_nxt = ptr_cand;
 
-    // Keep the pointer on the next new flit when no replay is left
-    if (ptr_cand == next_seq) ptr_nxt = next_nxt;
+    // Keep the pointer on the next new flit when no replay is left. A flit
+    // committed as the link falls never leaves the packer, so a retrain
+    // keeps the pointer on it.
+    if (ptr_cand == next_seq && !retrain_move) ptr_nxt = next_nxt;
 
     // Hold the pointer on the next new flit during a flush
     if (lk_flush || flushing) begin
@@ -367,11 +377,18 @@ module pal_rpl (
 
   // Present the descriptor at the pointer once its read returns. The ring is
   // read again every cycle, which returns the same live entry, so the fields
-  // stay put until the pointer moves.
+  // stay put until the pointer moves. A retrain at a commit reads the entry
+  // being written, which the ring returns stale, so the written descriptor
+  // is taken instead.
+  always @(posedge clk) begin
+    commit_desc_s1 <= commit_desc;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_s1 <= 1'b0;
       rd_seq_s1 <= {SEQ_W{1'b0}};
+      rd_fresh_s1 <= 1'b0;
       rp_rpl_valid <= 1'b0;
       rp_rpl_seq <= {SEQ_W{1'b0}};
       rp_rpl_class <= {PAL_CLASS_W{1'b0}};
@@ -382,10 +399,12 @@ module pal_rpl (
     end else begin
       rd_valid_s1 <= pending_nxt;
       rd_seq_s1 <= ptr_nxt;
+      rd_fresh_s1 <= pk_commit_valid && (ptr_nxt[RING_W-1:0] == next_seq[RING_W-1:0]);
       rp_rpl_valid <= rd_valid_s1 && pending_nxt && (rd_seq_s1 == ptr_nxt);
       if (rd_valid_s1) begin
         rp_rpl_seq <= rd_seq_s1;
-        {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} <= rd_desc;
+        {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} <=
+            rd_fresh_s1 ? commit_desc_s1 : rd_desc;
       end
     end
   end

@@ -289,6 +289,7 @@ module pal_bridge (
         .lk_state(lk_state),
         .lk_flush(lk_flush),
         .lk_retrain_start(lk_retrain_start),
+        .phy_link_up(phy_link_up),
         .lk_cfg_window(lk_cfg_window),
         .lk_cfg_replay_timer(lk_cfg_replay_timer),
         .lk_cfg_replay_thresh(lk_cfg_replay_thresh),

@@ -172,6 +172,9 @@ module tb;
   int valid_beats;
   int freed_cells;
   int drained_cells;
+  int n_falls;
+  int n_reloads;
+  int n_stops_busy;
   int class_cells[CLASSES];
 
   task automatic fail(input string msg);
@@ -627,6 +630,8 @@ module tb;
           on_flit(flit, flit_start_time);
           beat_no = 0;
         end
+      end else if (phy_tx_valid) begin
+        fail("beat without a flit start");
       end else if (beat_no != 0) begin
         check(now <= disturb_until, "flit cut short without a link event");
         cut_flits++;
@@ -810,6 +815,37 @@ module tb;
     replay_gap = 2;
   endtask
 
+  // Drop the link for a number of cycles without a request, from the cycle
+  // the caller is in. Link control leaves ACTIVE in the next cycle, and the
+  // replay controller moves its pointer to the oldest flit.
+  task automatic link_fall(input int down);
+    phy_link_up <= 1'b0;
+    disturb_until = now + 8;
+    n_falls++;
+    @(posedge clk);
+    #0.2;
+    lk_state <= RETRAIN;
+    lk_tx_en <= 1'b0;
+    rewind_replay();
+    if (down == 1) phy_link_up <= 1'b1;
+
+    // The packer drops every flit in flight in the first RETRAIN cycle
+    @(posedge clk);
+    #0.1;
+    check(!dut.fetch_busy && !dut.tags_busy && !dut.beat_busy && !dut.u_beat.live &&
+            dut.u_beat.hold_empty, "packer not empty in the cycle after the stop");
+    #0.1;
+    if (down > 1) begin
+      cycles(down - 2);
+      if (down > 2) #0.2;
+      phy_link_up <= 1'b1;
+      @(posedge clk);
+      #0.2;
+    end
+    lk_state <= ACTIVE;
+    lk_tx_en <= 1'b1;
+  endtask
+
   task automatic send_init(input logic [2:0] subtype, input int tag, input int echo,
                            input bit active);
     @(posedge clk);
@@ -873,6 +909,14 @@ module tb;
 
   int seed;
   int lat;
+  int fall_lengths[6] = '{1, 2, 3, 5, 9, 40};
+
+  // Count stops that cut a flit and new flits that read their carry again
+  always @(posedge clk) begin
+    if (rst_n && dut.u_sched.link_stop && (dut.fetch_busy || dut.tags_busy)) n_stops_busy++;
+    if (rst_n && dut.u_sched.new_go && dut.u_sched.carry_valid && dut.u_sched.carry_reload)
+      n_reloads++;
+  end
   int total[CLASSES];
 
   initial begin
@@ -1165,6 +1209,50 @@ module tb;
       check(expect_free_count == 0, $sformatf(
             "%0d cells not freed after the link events", expect_free_count));
     end
+
+    // Phase 8c: link falls in each beat of a new flit, at a flit boundary
+    // and in each beat of a replayed flit. No beat of the cut flit may follow,
+    // and every flit in flight is replayed whole after link-up.
+    $display("[%0d] phase 8c: link falls mid-flit, at a boundary and in a replay", now);
+    n_falls = 0;
+    n_reloads = 0;
+    n_stops_busy = 0;
+    for (int k = 0; k < 60; k++) begin
+      int where;
+      int down;
+      int offset;
+      where = k % 10;
+      down = fall_lengths[$urandom_range(5)];
+      for (int c = 0; c < CLASSES; c++) enq_pct[c] = 60;
+      pkt_max = 6;
+      acks_on = 0;
+      cycles($urandom_range(120, 40));
+      if (where >= 5) begin
+        // Replay from the oldest flit and fall inside a replayed flit
+        start_replay();
+        wait (pk_rpl_take);
+      end
+      do begin
+        @(posedge clk);
+        #0.2;
+      end while (!(phy_tx_valid && phy_tx_flit_start));
+      // Beat 0 is on the wire in this cycle; where 4 falls after beat 3
+      offset = (where < 5) ? where : where - 5;
+      if (offset > 0) begin
+        cycles(offset);
+        #0.2;
+      end
+      link_fall(down);
+      for (int c = 0; c < CLASSES; c++) enq_pct[c] = 0;
+      cycles(60);
+      acks_on = 1;
+      drain_all(6000);
+      check(expect_free_count == 0, $sformatf(
+            "%0d cells not freed after the link falls", expect_free_count));
+    end
+    $display("[%0d] %0d link falls, %0d cut a flit in the packer, %0d new flits read their carry again",
+             now, n_falls, n_stops_busy, n_reloads);
+    check(n_stops_busy > 0 && n_reloads > 0, "link fall never cut a flit or reread a carry");
 
     // Phase 9: flush with open packets and a carry
     $display("[%0d] phase 9: flush", now);

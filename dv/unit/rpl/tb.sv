@@ -40,6 +40,7 @@ module tb;
   logic [2:0] lk_state = ACTIVE;
   logic lk_flush = 1'b0;
   logic lk_retrain_start = 1'b0;
+  logic phy_link_up = 1'b1;
   logic [6:0] lk_cfg_window = 7'd96;
   logic [15:0] lk_cfg_replay_timer = 16'd512;
   logic [7:0] lk_cfg_replay_thresh = 8'd8;
@@ -83,6 +84,7 @@ module tb;
       .lk_state(lk_state),
       .lk_flush(lk_flush),
       .lk_retrain_start(lk_retrain_start),
+      .phy_link_up(phy_link_up),
       .lk_cfg_window(lk_cfg_window),
       .lk_cfg_replay_timer(lk_cfg_replay_timer),
       .lk_cfg_replay_thresh(lk_cfg_replay_thresh),
@@ -144,11 +146,13 @@ module tb;
   longint due[$];
 
   // Inputs applied in the previous step
-  bit a_commit, a_take, a_ack, a_nak, a_flush, a_retrain;
+  bit a_commit, a_take, a_ack, a_nak, a_flush, a_retrain, a_link;
   int a_ack_seq, a_state, a_window, a_timer, a_thresh;
 
   // Knobs
-  int p_check, p_ack, p_nak, p_take, p_stale, p_flush, p_retrain, p_window;
+  int p_check, p_ack, p_nak, p_take, p_stale, p_flush, p_retrain, p_window, p_fall;
+  bit fall_next;
+  bit fall_at_commit;
   int ack_jump, pipe_depth, pipe_lag;
   bit pipe_fixed;
   bit hold_acks;
@@ -159,7 +163,7 @@ module tb;
   // Coverage of the cases that must be reached
   int n_commit, n_take, n_free, n_lost, n_rewind, n_timer, n_timer_wrap, n_ack_pass;
   int n_flush, n_flush_replay, n_retrain, n_reset, n_full_1, n_full_96, n_retrain_req;
-  int n_stale, n_first, max_unacked;
+  int n_stale, n_first, max_unacked, n_fall, n_fall_commit, n_fall_replay, n_fall_alone;
   int errors;
 
   function automatic int wrap(input int s);
@@ -226,6 +230,8 @@ module tb;
     last_ptr = -1;
     pool_reset();
     {a_commit, a_take, a_ack, a_nak, a_flush, a_retrain} = '0;
+    a_link = 1;
+    fall_next = 0;
   endtask
 
   // Mark flits as acked, or lost in a flush, with the step by which the walk must free them
@@ -272,7 +278,7 @@ module tb;
     end
 
     m_rewind = nak_ev || m_timer_hit;
-    retrain_move = a_retrain && !m_flushing && !a_flush;
+    retrain_move = (a_retrain || (a_state == ACTIVE && !a_link)) && !m_flushing && !a_flush;
     if (m_rewind) n_rewind++;
 
     // Replay pointer
@@ -301,7 +307,8 @@ module tb;
       n_commit++;
       if (m_flushing) settle(old_next, m_next, 1, FLUSH_LAT + 1);
     end
-    if (m_ptr == old_next) m_ptr = m_next;
+    // A flit committed as the link falls is dropped by the packer and replayed
+    if (m_ptr == old_next && !retrain_move) m_ptr = m_next;
 
     // Flush
     if (a_flush) begin
@@ -457,6 +464,7 @@ module tb;
     rc_ack_nak = 0;
     lk_flush = 0;
     lk_retrain_start = 0;
+    phy_link_up = 1;
 
     // Packer: pass the window check, then commit a few cycles later
     if (rp_window_open && !rp_rpl_valid && due.size() < pipe_depth && chance(p_check)) begin
@@ -516,12 +524,31 @@ module tb;
       if (carry_valid) release_cell(carry_cell);
       carry_valid = 0;
     end
-    if (lk_state == ACTIVE && chance(p_retrain)) begin
+    if (fall_next) begin
+      fall_next = 0;
+      lk_state = RETRAIN;
+      lk_retrain_start = 1;
+      n_retrain++;
+    end else if (lk_state == ACTIVE && (chance(p_fall) || (fall_at_commit && pk_commit_valid))) begin
+      fall_at_commit = 0;
+      link_fall();
+    end else if (lk_state == ACTIVE && chance(p_retrain)) begin
       lk_state = RETRAIN;
       lk_retrain_start = 1;
       n_retrain++;
     end else if (lk_state == RETRAIN && chance(5)) lk_state = ACTIVE;
     if (chance(p_window)) lk_cfg_window = 7'($urandom_range(127, 0));
+  endtask
+
+  // Drop the link for one cycle in ACTIVE. Link control enters RETRAIN in
+  // the next cycle.
+  task automatic link_fall();
+    phy_link_up = 0;
+    fall_next = 1;
+    n_fall++;
+    if (pk_commit_valid) n_fall_commit++;
+    if (pk_commit_valid && m_oldest == m_next) n_fall_alone++;
+    if (m_ptr != m_next) n_fall_replay++;
   endtask
 
   // Record the inputs as the clock edge samples them
@@ -533,6 +560,7 @@ module tb;
     a_nak = rc_ack_nak;
     a_flush = lk_flush;
     a_retrain = lk_retrain_start;
+    a_link = phy_link_up;
     a_state = lk_state;
     a_window = lk_cfg_window;
     a_timer = lk_cfg_replay_timer;
@@ -568,6 +596,7 @@ module tb;
     ack_jump = jump;
     p_flush = 0;
     p_retrain = 0;
+    p_fall = 0;
     p_window = 0;
     hold_acks = 0;
     pipe_depth = 3;
@@ -751,6 +780,60 @@ module tb;
     end
     drain();
 
+    // Link fall in ACTIVE: at a commit, during a replay and with nothing unacked
+    $display("rpl: link fall with a commit, during a replay and when idle");
+    repeat (30) begin
+      knobs(100, 0, 0, 0, 0, 1);
+      pipe_lag = $urandom_range(3, 0);
+      hold_acks = 1;
+      run($urandom_range(40, 5));
+      if (chance(50)) begin
+        rc_ack_valid = 1;
+        rc_ack_nak = 1;
+        rc_ack_seq = SEQ_W'(wrap(m_oldest - 1 + $urandom_range(3, 0)));
+        knobs(100, 0, 0, 40, 0, 1);
+        hold_acks = 1;
+        run($urandom_range(6, 1));
+      end
+      while (!pk_commit_valid && due.size() != 0) cycle();
+      link_fall();
+      knobs(0, 0, 0, 0, 0, 1);
+      hold_acks = 1;
+      run($urandom_range(30, 2));
+      lk_state = ACTIVE;
+      knobs(0, 20, 0, 60, 0, 8);
+      run(200);
+    end
+    drain();
+    repeat (5) begin
+      knobs(0, 100, 0, 100, 0, 200);
+      run(20);
+      link_fall();
+      run(10);
+      lk_state = ACTIVE;
+      run(20);
+    end
+
+    // The only unacked flit is committed as the link falls, so the replay
+    // reads the descriptor written in that cycle
+    repeat (5) begin
+      knobs(0, 100, 0, 100, 0, 200);
+      run(20);
+      knobs(0, 0, 0, 0, 0, 1);
+      hold_acks = 1;
+      fall_at_commit = 1;
+      due.push_back(step + 1);
+      run(12);
+      lk_state = ACTIVE;
+      knobs(0, 20, 0, 60, 0, 8);
+      run(100);
+    end
+    drain();
+    $display("rpl: %0d link falls, %0d with a commit (%0d of the only unacked flit), %0d during a replay",
+             n_fall, n_fall_commit, n_fall_alone, n_fall_replay);
+    if (n_fall_commit == 0 || n_fall_alone == 0 || n_fall_replay == 0)
+      fail("link fall at a commit or in a replay not reached");
+
     // Replay threshold and retrain request
     $display("rpl: rewinds past the threshold");
     lk_cfg_replay_thresh = 8'd3;
@@ -793,6 +876,7 @@ module tb;
       knobs(70, 25, 4, 40, 10, 10);
       p_flush   = 1;
       p_retrain = 1;
+      p_fall    = 1;
       p_window  = 1;
       run(3000);
       $display("rpl: reset under traffic at step %0d", step);
