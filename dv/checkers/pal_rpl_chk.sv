@@ -194,11 +194,11 @@ module pal_rpl_chk #(
   else $error("rpl: commit of %0d lands on a live descriptor", rp_next_seq);
 
   // Replay presentation
+  // A flit shown in consecutive cycles keeps its descriptor
   a_rpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && !pk_rpl_take |=> !rp_rpl_valid
-          || $stable(
-      {rp_rpl_seq, rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}
+      rp_rpl_valid && $past(rp_rpl_valid) && rp_rpl_seq == $past(rp_rpl_seq) |-> $stable(
+      {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}
   ))
   else $error("rpl: presented descriptor changed before take");
 
@@ -225,9 +225,11 @@ module pal_rpl_chk #(
   else $error("rpl: replay pointer outside the unacked range");
 
   // Replay order
+  // A take names the flit shown in the cycle before it
   a_order_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
+      pk_rpl_take && $past(rp_rpl_valid) && rp_rpl_valid && rp_rpl_seq == $past(rp_rpl_seq)
+          && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           |=> rp_timer_replay || rp_send_seq == seq_t'($past(
       rp_rpl_seq
   ) + 1'b1) || (rp_send_seq == rp_next_seq && seq_t'($past(

@@ -15,6 +15,7 @@ module pal_rpl_fv (
     input logic [2:0] lk_state,
     input logic lk_flush,
     input logic lk_retrain_start,
+    input logic phy_link_up,
     input logic [6:0] lk_cfg_window,
     input logic [15:0] lk_cfg_replay_timer,
     input logic [7:0] lk_cfg_replay_thresh,
@@ -83,6 +84,7 @@ module pal_rpl_fv (
       .lk_state(lk_state),
       .lk_flush(lk_flush),
       .lk_retrain_start(lk_retrain_start),
+      .phy_link_up(phy_link_up),
       .lk_cfg_window(lk_cfg_window),
       .lk_cfg_replay_timer(lk_cfg_replay_timer),
       .lk_cfg_replay_thresh(lk_cfg_replay_thresh),
@@ -198,10 +200,12 @@ module pal_rpl_fv (
 
       own_wait <= (own_acked && !free_of_tracked && own_wait != 5'h1f) ? own_wait + 1'b1 : '0;
     end
-    p_take <= pk_rpl_take && rp_rpl_valid;
+    // A take counts for the flit shown in the cycle before, while it is
+    // still shown
+    p_take <= pk_rpl_take && p_valid && rp_rpl_valid && rp_rpl_seq == p_rpl_seq;
     p_ack <= rc_ack_valid;
     p_flush <= lk_flush;
-    p_retrain <= lk_retrain_start;
+    p_retrain <= lk_retrain_start || (lk_state == 3'd2 && !phy_link_up);
     p_busy <= rp_flush_busy;
     p_valid <= rp_rpl_valid;
     p_rpl_seq <= rp_rpl_seq;
@@ -339,6 +343,7 @@ module pal_rpl_fv (
     if (!flushing && off(u_dut.rpl_ptr, oldest) > off(next, oldest)) invariants_ok = 1'b0;
     if (rp_rpl_valid && (flushing || rp_rpl_seq != u_dut.rpl_ptr || u_dut.rpl_ptr == next))
       invariants_ok = 1'b0;
+    if (u_dut.take_ok_s1 && (flushing || u_dut.rpl_ptr == next)) invariants_ok = 1'b0;
   end
 
   // Cycles the tracked cell still needs before it is freed
@@ -443,10 +448,10 @@ module pal_rpl_fv (
 `endif
 
 `ifdef PROVE_STABLE
+  // A flit shown in consecutive cycles keeps its descriptor
   a_rpl_stable :
-  assert property (@(posedge clk) !checking || !(p_valid && !p_take && rp_rpl_valid)
-      || ({rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} == p_fields
-          && rp_rpl_seq == p_rpl_seq));
+  assert property (@(posedge clk) !checking || !(p_valid && rp_rpl_valid && rp_rpl_seq == p_rpl_seq)
+      || {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} == p_fields);
 `endif
 
 endmodule

@@ -89,13 +89,13 @@ module pal_rpl (
   output reg [SEQ_W-1:0] rp_oldest;
 
   // Flit to replay
-  output reg rp_rpl_valid;
-  output reg [SEQ_W-1:0] rp_rpl_seq;
-  output reg [PAL_CLASS_W-1:0] rp_rpl_class;
-  output reg [START_W-1:0] rp_rpl_start;
-  output reg [PAL_SLOT_W-1:0] rp_rpl_slots;
-  output reg [PAL_EOP_W-1:0] rp_rpl_eop;
-  output reg [PAL_FLIT_CELLS*CELL_W-1:0] rp_rpl_cells;
+  output wire rp_rpl_valid;
+  output wire [SEQ_W-1:0] rp_rpl_seq;
+  output wire [PAL_CLASS_W-1:0] rp_rpl_class;
+  output wire [START_W-1:0] rp_rpl_start;
+  output wire [PAL_SLOT_W-1:0] rp_rpl_slots;
+  output wire [PAL_EOP_W-1:0] rp_rpl_eop;
+  output wire [PAL_FLIT_CELLS*CELL_W-1:0] rp_rpl_cells;
 
   // Cell frees
   output reg [PAL_NEW_CELLS-1:0] rp_free_valid;
@@ -143,6 +143,7 @@ module pal_rpl (
   reg [SEQ_W-1:0] rd_seq_s1;
   reg rd_fresh_s1;
   reg [DESC_W-1:0] commit_desc_s1;
+  reg take_ok_s1;
   reg walk_valid_s1;
   reg walk_lost_s1;
   wire [DESC_W-1:0] rd_desc;
@@ -234,7 +235,7 @@ module pal_rpl (
   assign repoint = rewind || retrain_move;
 
   // Step the replay pointer, or pull it up to an ack that passed it
-  assign take = pk_rpl_take && rp_rpl_valid;
+  assign take = pk_rpl_take && take_ok_s1;
   assign ptr_step = rpl_ptr + {{(SEQ_W - 1) {1'b0}}, take};
   assign step_off = ptr_step - oldest;
   assign ptr_fwd = (ack_ok && (ack_off > step_off)) ? oldest_ack : ptr_step;
@@ -375,39 +376,36 @@ module pal_rpl (
       .wdata(commit_walk)
   );
 
-  // Present the descriptor at the pointer once its read returns. The ring is
-  // read again every cycle, which returns the same live entry, so the fields
-  // stay put until the pointer moves. A retrain at a commit reads the entry
-  // being written, which the ring returns stale, so the written descriptor
-  // is taken instead.
+  // Present the descriptor at the pointer in the cycle its read returns. The
+  // ring is read again every cycle, which returns the same live entry, so
+  // the fields stay put until the pointer moves. A retrain at the commit of
+  // the only unacked flit reads the entry being written, which the ring
+  // returns stale, so the written descriptor is taken instead.
   always @(posedge clk) begin
     commit_desc_s1 <= commit_desc;
   end
 
+  // A take steps the pointer only while it still names the flit shown in
+  // the cycle of the take. An ack or rewind that moved it wins.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_s1 <= 1'b0;
-      rd_seq_s1 <= {SEQ_W{1'b0}};
+      rd_seq_s1   <= {SEQ_W{1'b0}};
       rd_fresh_s1 <= 1'b0;
-      rp_rpl_valid <= 1'b0;
-      rp_rpl_seq <= {SEQ_W{1'b0}};
-      rp_rpl_class <= {PAL_CLASS_W{1'b0}};
-      rp_rpl_start <= {START_W{1'b0}};
-      rp_rpl_slots <= {PAL_SLOT_W{1'b0}};
-      rp_rpl_eop <= {PAL_EOP_W{1'b0}};
-      rp_rpl_cells <= {(PAL_FLIT_CELLS * CELL_W) {1'b0}};
+      take_ok_s1  <= 1'b0;
     end else begin
       rd_valid_s1 <= pending_nxt;
       rd_seq_s1 <= ptr_nxt;
-      rd_fresh_s1 <= pk_commit_valid && (ptr_nxt[RING_W-1:0] == next_seq[RING_W-1:0]);
-      rp_rpl_valid <= rd_valid_s1 && pending_nxt && (rd_seq_s1 == ptr_nxt);
-      if (rd_valid_s1) begin
-        rp_rpl_seq <= rd_seq_s1;
-        {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} <=
-            rd_fresh_s1 ? commit_desc_s1 : rd_desc;
-      end
+      rd_fresh_s1 <= pk_commit_valid && retrain_move &&
+          (ack_ok ? (ack_next == next_seq) : (oldest == next_seq));
+      take_ok_s1 <= rd_valid_s1 && pending_nxt && (rd_seq_s1 == ptr_nxt);
     end
   end
+
+  assign rp_rpl_valid = rd_valid_s1;
+  assign rp_rpl_seq = rd_seq_s1;
+  assign {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells} =
+      rd_fresh_s1 ? commit_desc_s1 : rd_desc;
 
   // Free the cells whose last slot the walked flit holds
   assign walk_count = walk_desc[PAL_NEW_CELLS*CELL_W+:COUNT_W];

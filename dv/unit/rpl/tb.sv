@@ -147,6 +147,11 @@ module tb;
 
   // Inputs applied in the previous step
   bit a_commit, a_take, a_ack, a_nak, a_flush, a_retrain, a_link;
+  int a_take_seq;
+
+  // Packer take, decided on the flit shown in one cycle and seen in the next
+  bit take_next;
+  int take_seq, take_seq_next;
   int a_ack_seq, a_state, a_window, a_timer, a_thresh;
 
   // Knobs
@@ -230,6 +235,7 @@ module tb;
     last_ptr = -1;
     pool_reset();
     {a_commit, a_take, a_ack, a_nak, a_flush, a_retrain} = '0;
+    take_next = 0;
     a_link = 1;
     fall_next = 0;
   endtask
@@ -272,7 +278,8 @@ module tb;
     end
 
     if (ack_ok) begin
-      if (m_ptr != m_next && new_oldest > m_ptr + int'(a_take)) n_ack_pass++;
+      if (m_ptr != m_next && new_oldest > m_ptr + int'(a_take && a_take_seq == wrap(m_ptr)))
+        n_ack_pass++;
       settle(m_oldest, new_oldest, 0, FREE_LAT);
       m_oldest = new_oldest;
     end
@@ -284,7 +291,8 @@ module tb;
     // Replay pointer
     if (m_rewind || retrain_move) m_ptr = m_oldest;
     else begin
-      m_ptr = m_ptr + int'(a_take);
+      // The take counts only while the pointer still names the flit taken
+      m_ptr = m_ptr + int'(a_take && a_take_seq == wrap(m_ptr));
       if (m_ptr < m_oldest) m_ptr = m_oldest;
     end
 
@@ -500,8 +508,12 @@ module tb;
     end
 
     // Packer: take the presented flit after a random delay
-    if (rp_rpl_valid && chance(p_take)) begin
-      pk_rpl_take = 1;
+    pk_rpl_take = take_next;
+    take_seq = take_seq_next;
+    take_next = 0;
+    if (rp_rpl_valid && !pk_rpl_take && chance(p_take)) begin
+      take_next = 1;
+      take_seq_next = int'(rp_rpl_seq);
       n_take++;
     end
 
@@ -555,6 +567,7 @@ module tb;
   task automatic snapshot();
     a_commit = pk_commit_valid;
     a_take = pk_rpl_take;
+    a_take_seq = take_seq;
     a_ack = rc_ack_valid;
     a_ack_seq = rc_ack_seq;
     a_nak = rc_ack_nak;
