@@ -151,9 +151,10 @@ module pal_lnk_chk (
   ))
   else $error("pal_lnk: phy_retrain_req rose outside RETRAIN entry");
 
+  // A request that finds the link down in its first cycle is withdrawn
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phy_retrain_req && !phy_retrain_ack |=> phy_retrain_req)
+      phy_retrain_req && !phy_retrain_ack && !(lk_retrain_start && !phy_link_up) |=> phy_retrain_req)
   else $error("pal_lnk: phy_retrain_req fell before ack");
 
   a_req_falls_on_ack :

@@ -229,6 +229,8 @@ module tb;
     bit [516:0] beat_prev;
     bit held_prev;
     bit falls_prev;
+    bit request_prev;
+    bit withdraw_prev;
     int beats_left;
     int follow_prev;
 
@@ -238,6 +240,8 @@ module tb;
       beat_prev   <= {egress_class, egress_last, egress_abort, egress_data};
       held_prev   <= reset_n && request && !acknowledge;
       falls_prev  <= reset_n && request && acknowledge;
+      request_prev <= request;
+      withdraw_prev <= reset_n && request && !request_prev && !link;
       follow_prev <= follow;
       if (!reset_n || !link) beats_left <= 0;
       else if (phy_valid && phy_start) beats_left <= PAL_FLIT_BEATS - 1;
@@ -261,9 +265,10 @@ module tb;
     assert property (@(posedge clk) !chk_on || !reset_n || !link || beats_left == 0 || (phy_valid && !phy_start))
     else chk_fail($sformatf("%s: assertion a_flit_beats failed", name));
 
-    // Retrain request held until acknowledged, then dropped
+    // Retrain request held until acknowledged, then dropped. A request
+    // whose first cycle finds the link down is withdrawn after that cycle.
     a_retrain_held :
-    assert property (@(posedge clk) !chk_on || !reset_n || !held_prev || request)
+    assert property (@(posedge clk) !chk_on || !reset_n || !held_prev || withdraw_prev || request)
     else chk_fail($sformatf("%s: assertion a_retrain_held failed", name));
     a_retrain_falls :
     assert property (@(posedge clk) !chk_on || !reset_n || !falls_prev || !request)

@@ -455,9 +455,12 @@ module pal_lnk (
       if (go_retrain || go_failed) retrain_armed <= 1'b0;
       else if (!rp_retrain_req || rp_rewind || flush_now) retrain_armed <= 1'b1;
 
-      // Ask the PHY to retrain only while it still has the link
+      // Ask the PHY to retrain only while it still has the link. A request
+      // that finds the link already down in its first cycle is withdrawn,
+      // because the training under way serves it, and a request left up
+      // past a training of one cycle would start a second one.
       if (go_retrain && phy_link_up && !link_seen_down) phy_retrain_req <= 1'b1;
-      else if (phy_retrain_ack) phy_retrain_req <= 1'b0;
+      else if (phy_retrain_ack || (lk_retrain_start && !phy_link_up)) phy_retrain_req <= 1'b0;
 
       // Remember a link loss until the relink, so a drop of one cycle still
       // counts as the retrain

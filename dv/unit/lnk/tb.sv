@@ -830,6 +830,27 @@ module tb;
     read_reg(0, 12'h004, value);
     check(value[23:16] == 0, $sformatf("retrain count %0d with nothing unacked", value[23:16]));
 
+    $display("lnk: request rising in the cycle the link falls");
+    write_reg(0, 12'h000, 2);
+    begin
+      int n = 0;
+      while (!retrain_req[0] && n < 50) begin
+        @(posedge clk);
+        #1;
+        n++;
+      end
+    end
+    check(retrain_req[0] && state[0] == RETRAIN, "no request for the retrain");
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(1);
+    check(!retrain_req[0], "request kept after the link fell in its first cycle");
+    link_up[0] = 1;
+    link_up[1] = 1;
+    wait_state(0, ACTIVE, 3, "relink after a withdrawn request");
+    wait_state(1, ACTIVE, 3, "far end after a withdrawn request");
+    check(!retrain_req[0], "request raised again after the relink");
+
     $display("lnk: retrain limit");
     write_reg(0, 12'h028, 2);
     write_reg(0, 12'h008, 5'b11111);
