@@ -143,31 +143,69 @@ Last PHY beat to egress, 9 cycles (limit 14):
      - 3
 
 Replay, from an ack or NAK that passed the checks to the first replayed
-beat: the ack or rewind is applied in 1 cycle, the descriptor at the
-replay pointer is presented the next cycle, and the packer then takes the
-usual commit, read and output stages (5 cycles), so the replayed flit
-starts 7 cycles after the check, or at the next flit boundary if a flit
-is on the wire. A flit that touches five cells needs a fifth read and can
+beat: the ack or rewind moves the replay pointer and reads the ring in the
+cycle it arrives, the descriptor is presented in the next cycle straight
+from the ring's read port, and the packer then takes the usual commit,
+read and output stages, or waits for the next flit boundary if a flit is
+on the wire. A flit that touches five cells needs a fifth read and can
 start one cycle later.
 
-On a retrain the replay controller moves its pointer to the oldest unacked
-flit on entry to RETRAIN and presents that descriptor two cycles later.
-The packer takes it while the link is down, reads its cells and keeps the
-flit as four aligned beats in a hold in the beat stage (2,048 flip-flops).
-It skips the first cycle of RETRAIN, because the descriptor shown in that
-cycle can still be the one from before the pointer moved. The ack, NAK and
-credit fields are not held. They are bound, and both CRCs computed, as the
-held flit leaves, as for any other flit. The held flit goes at the first
-boundary at which a data flit may start, unless link control asks for an
-INIT or INIT_ACK, and its first beat is sampled 3 cycles after link-up
-(``make top-retrain``, limit 8). If the link comes up while the cells are
-still being read, beat 0 goes straight on when the link is open as it
-reaches the beat stage, and otherwise the flit waits until the hold is
-full. While a flit is held or on its way to the hold, the packer commits
-no other data or normal control flit, because a normal control flit would
-already carry the sequence number after the held one. A flush empties the
-hold, and so does the entry to another retrain, after which the oldest
-flit is fetched again.
+The presented descriptor is not registered again, so that a pointer moved
+by an ack in the cycle after a link fall still yields its flit in time for
+the retrain target. The ring's read data arrives about 220 ps into the
+cycle, inside the fifth of the period that the constraints leave outside a
+unit on each side. The packer's take reaches the replay controller one
+cycle later, and steps the pointer only if the pointer still names the
+flit shown when it was taken. An ack or rewind that moved the pointer in
+between wins, and the flit already taken is still sent.
+
+A retrain stops the transmit pipeline in two ways. A requested retrain
+waits at a flit boundary: link control lowers ``lk_tx_en`` and enters
+RETRAIN once the packer is idle, so the flit on the wire ends whole before
+``phy_retrain_req`` rises. A fall of ``phy_link_up`` does not wait,
+whichever end asked. Link control enters RETRAIN in the next cycle, and in
+that first cycle out of ACTIVE the packer clears its fetch, tag, beat and
+hold stages at once, as a flush does, while its scheduling state (carry,
+deficits, open packets) stays. The cut flit and every flit committed
+behind it are replayed from their descriptors. The replay controller sees
+``phy_link_up`` itself and moves its pointer to the oldest unacked flit in
+the cycle of the fall, a cycle before link control changes state. A flit
+committed in that cycle has its descriptor written in the same cycle, so
+the pointer stays on it, and the read of that entry takes the written
+descriptor from a register, because the ring returns the old entry. When
+both ends ask at once, the link can fall for the other end's request in
+the first cycle of this end's ``phy_retrain_req``. Link control then
+withdraws its request in the next cycle, so that a training of one cycle
+is not followed by a second one for a request it already served.
+
+The carry register in the beat stage is loaded by the read of the last
+cell of a new flit that ends mid-cell. A stop can drop that read, so after
+a stop that finds the pipeline busy, the next new flit of the carry class
+reads the carry cell again from the store, as a replayed flit does. It
+takes one more cycle, once.
+
+The first replayed flit after a retrain is presented one cycle after the
+pointer moved. The packer takes it while the link is down, reads its cells
+and keeps the flit as four aligned beats in a hold in the beat stage
+(2,048 flip-flops). It skips the first cycle of RETRAIN, because on a
+requested retrain the descriptor shown in that cycle can still be the one
+from before the pointer moved. The ack, NAK and credit fields are not
+held. They are bound, and both CRCs computed, as the held flit leaves, as
+for any other flit. The held flit goes at the first boundary at which a
+data flit may start, unless link control asks for an INIT or INIT_ACK, and
+its first beat is sampled 3 cycles after link-up (``make top-retrain``,
+limit 8). If the link comes up while the cells are still being read, beat
+0 goes straight on when the link is open as it reaches the beat stage, and
+otherwise the flit waits until the hold is full. While a flit is held or
+on its way to the hold, the packer commits no other data or normal control
+flit, because a normal control flit would already carry the sequence
+number after the held one. A flush empties the hold, and so does the stop
+on entry to another retrain, after which the oldest flit is fetched again.
+With training of one cycle, RETRAIN lasts one cycle and no flit is fetched
+ahead. The replayed flit then goes by the usual path from the first ACTIVE
+cycle. Its first beat is sampled 8 cycles after link-up at worst
+(``make top-retrain``), when its first cell must be read ahead of beat 0
+and an ack moved the pointer in the cycle after the fall.
 
 The ack walk frees one descriptor per cycle and up to four cells per
 cycle. A flit takes four cycles on the wire, so the walk keeps up with
@@ -327,15 +365,19 @@ Link control (``pal_lnk``) to the other units
      - Data flits, new or replayed, may start. High in ACTIVE while
        ``phy_link_up`` is high, no flush is running and no retrain stop is
        pending. When it falls, the packer finishes the flit on the wire and
-       starts no other data flit.
+       starts no other data flit. A fall of ``phy_link_up`` does not wait
+       for it: in the first cycle of RETRAIN or FAILED after ACTIVE the
+       packer drops every flit in its pipeline.
    * - ``lk_flush``
      - Pulse that starts a flush in every unit (peer INIT received while
        ACTIVE, software re-init, leaving FAILED).
    * - ``lk_retrain_start``
      - Pulse on entry to RETRAIN. The replay controller moves its replay
        pointer to the oldest unacked flit and presents that descriptor, so
-       the packer can fetch its cells while the link is down. The packer
-       does not use this pulse. It sees the entry in ``lk_state``.
+       the packer can fetch its cells while the link is down. It has done so
+       already in the cycle of a link fall, from ``phy_link_up`` in ACTIVE.
+       The packer does not use this pulse. It sees the entry in
+       ``lk_state``.
    * - ``lk_relink``
      - Pulse when ``phy_link_up`` rises and the link returns to ACTIVE after
        a retrain. The receive checker clears its NAK-sent state.
@@ -402,11 +444,13 @@ Packer and replay controller (``pal_rpl``)
        its last slot is acked, which the replay controller derives from
        ``start`` and the slot count.
    * - ``rp_rpl_valid`` and ``rp_rpl_*``
-     - The next flit to replay, with its original number and layout. While
-       it is high the packer sends no new data flit. ``pk_rpl_take`` pulses
-       when the packer has taken it, at a data boundary in ACTIVE or, for
-       the oldest flit, in RETRAIN; the next descriptor may follow a few
-       cycles later.
+     - The flit at the replay pointer, with its original number and layout,
+       shown from the cycle after the pointer moved. While it is high the
+       packer sends no new data flit. ``pk_rpl_take`` pulses in the cycle
+       after the packer took the flit shown, at a data boundary in ACTIVE
+       or, for the oldest flit, in RETRAIN. It steps the pointer only if the
+       pointer still names that flit, and the next descriptor follows a
+       cycle later.
    * - ``rp_oldest``
      - Oldest unacked sequence number (``rp_next_seq`` when none is
        unacked). The valid ack range is ``rp_oldest - 1`` to

@@ -288,3 +288,41 @@ had landed. Each was fixed, and the fix has its own tests.
        completed cells also stopped shifting: cells stay in place and are
        picked by index, which removes 2,048 direct flop-to-flop paths.
      - ``make pnr-rxbuf``, unit-rxbuf, every top-level test
+
+Retrain timing
+--------------
+
+A measurement of the retrain target over training lengths, made outside
+the test suite after release, found this case. It was fixed, and the fix
+has its own tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - A retrain with 8 or fewer cycles of training. The bridge that did
+       not ask sees ``phy_link_up`` fall with its packer in mid-flit, and
+       enters RETRAIN only once the packer has drained, which can be after
+       link-up. Only then does its replay pointer move and the oldest flit
+       get fetched, so its first replayed flit left up to 14 cycles after
+       link-up (limit 8). With that fixed, one cycle of training still gave
+       9 cycles when an ack moved the pointer in the cycle after the fall
+       and the flit began mid-cell, because the descriptor was registered
+       once more after the ring read.
+     - high
+     - A fall of ``phy_link_up`` in ACTIVE enters RETRAIN in the next
+       cycle, whichever end asked. The packer then clears its fetch, beat
+       and hold stages, the cut flits are replayed whole, and the next new
+       flit of the carry class reads its carry cell again. The replay
+       controller moves its pointer in the cycle of the fall, keeps it on
+       a flit committed in that cycle, and presents the descriptor straight
+       from the ring's read port.
+     - ``retrain`` (a sweep of trainings from 1 to 2,000 cycles, asked
+       by either end or both, in traffic and in a replay), unit-lnk,
+       unit-pack, unit-rpl, the replay controller's proofs

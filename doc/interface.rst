@@ -330,11 +330,18 @@ PHY
 The bridge drives a flit as four beats on consecutive cycles with
 ``phy_tx_valid`` high, and ``phy_tx_flit_start`` high on the first.
 ``phy_tx_valid`` is low between flits when nothing is sent. A flit starts
-only while ``phy_link_up`` is high. The PHY ignores beats while
-``phy_link_up`` is low, so a flit that was on the wire when link-up fell
-is lost, and the bridge may stop driving it at once. Flits go out in DOWN,
-RETRAIN and FAILED never, in INIT only as INIT and INIT_ACK, and in ACTIVE
-of every kind.
+only while ``phy_link_up`` is high. Flits go out in DOWN, RETRAIN and
+FAILED never, in INIT only as INIT and INIT_ACK, and in ACTIVE of every
+kind.
+
+The PHY ignores beats while ``phy_link_up`` is low, so a flit that is on
+the wire when link-up falls is lost. When ``phy_link_up`` falls in ACTIVE,
+``phy_tx_valid`` is low from the first edge that samples the fall, and the
+bridge drops the flit on the wire and every flit it has committed but not
+yet sent. None of their beats is sent after link-up, so a flit never
+resumes mid-way. Each data flit among them is replayed whole from its
+descriptor, in sequence order. A control flit among them is not sent
+again. This holds whether or not the bridge asked for the retrain.
 
 At a flit boundary the packer takes, in this order: an INIT or INIT_ACK
 requested by link control; a ready data flit, replayed before new; a
@@ -350,20 +357,29 @@ Retrain handshake
 ~~~~~~~~~~~~~~~~~
 
 #. The bridge stops starting data flits and, once the flit on the wire has
-   ended, raises ``phy_retrain_req``. It enters RETRAIN.
+   ended, raises ``phy_retrain_req``. It enters RETRAIN. If
+   ``phy_link_up`` falls while it waits for that flit, it enters RETRAIN
+   at once and raises no request.
 #. The PHY drops ``phy_link_up`` at both ends and raises
    ``phy_retrain_ack`` at the requesting end.
 #. The bridge drops ``phy_retrain_req`` in the cycle after it samples
-   ``phy_retrain_ack`` high.
+   ``phy_retrain_ack`` high, or after its first cycle if ``phy_link_up``
+   was already low in it (below).
 #. The PHY drops ``phy_retrain_ack`` when training ends, and raises
    ``phy_link_up`` at both ends no earlier than that.
 
 ``phy_link_up`` falls no later than ``phy_retrain_ack`` rises. It must
 rise and fall at both ends in the same cycle, or at least so that no beat
 reaches an end before that end has seen ``phy_link_up`` high. A bridge in
-ACTIVE that sees ``phy_link_up`` fall without having asked enters RETRAIN
-the same way, without a request. Either end may request, and a request
-from each end at once is one retrain.
+ACTIVE that sees ``phy_link_up`` fall enters RETRAIN in the next cycle,
+whether or not it asked, and raises no request. Either end may request,
+and a request from each end at once is one retrain. A request is raised
+only from a cycle with ``phy_link_up`` high, but the link may fall, for the
+other end's request, in the cycle in which it rises. A request whose first
+cycle has ``phy_link_up`` low is withdrawn in the next cycle without
+waiting for ``phy_retrain_ack``, because the training under way serves
+it. The PHY must not start a second training for such a request, even
+when it sees the request in the last cycle of a training.
 
 Flit format
 -----------
@@ -809,11 +825,17 @@ is given under PHY. On entry to RETRAIN:
 * the replay pointer moves to ``oldest``, and the first replayed flit is
   fetched while the link is down.
 
+When the retrain starts with a fall of ``phy_link_up``, the replay pointer
+moves to ``oldest`` already in the cycle of the fall, and the flits in the
+transmit pipeline are dropped (PHY above). A flit committed in that cycle
+is among the flits replayed.
+
 When ``phy_link_up`` rises, the bridge returns to ACTIVE. The receiver
 clears its NAK state and keeps its expected number, the replay timer
 restarts, and the first replayed flit leaves within 8 cycles of the edge
-that samples ``phy_link_up`` high. Lossless cells are neither lost nor
-repeated at egress.
+that samples ``phy_link_up`` high. This holds at both ends, whichever end
+asked, for any training from 1 cycle of ``phy_link_up`` low to 2,000.
+Lossless cells are neither lost nor repeated at egress.
 
 RETRAINS is cleared by ack progress. When a retrain would take it above
 RETRAIN_LIMIT, the bridge enters FAILED from ACTIVE instead of retraining,
@@ -1230,9 +1252,10 @@ order.
    * - NAK and timer expiry
      - One rewind, to ack + 1, counted as a NAK rewind.
    * - Retrain during a replay
-     - The flit on the wire finishes or is lost with the link. On entry to
-       RETRAIN the replay pointer moves to ``oldest``, and after link-up the
-       replay runs from there.
+     - On a retrain request the flit on the wire finishes. On a fall of
+       ``phy_link_up`` it is cut and dropped with every flit behind it. The
+       replay pointer moves to ``oldest``, and after link-up the replay runs
+       from there.
    * - INIT during a flush
      - The bridge is already in INIT. It records the peer tag and answers
        with INIT_ACK. The flush is not restarted, and the own tag does
@@ -1244,7 +1267,12 @@ order.
    * - Peer INIT and software re-init in one cycle
      - One flush and one new own tag. The peer tag is recorded.
    * - Link-up fall and retrain request
-     - One retrain.
+     - One retrain. The fall wins: the bridge enters RETRAIN in the next
+       cycle, also while a requested stop still waits for the flit on the
+       wire, and raises no request.
+   * - Link-up fall and a data flit commit
+     - The flit committed in the cycle of the fall is dropped with the
+       others in the pipeline and replayed after link-up.
    * - APB write and hardware increment of a counter
      - The counter holds the increment after the write.
    * - APB write-one-to-clear and hardware set of an interrupt bit

@@ -261,7 +261,8 @@ Checks that are always on
 * No port takes or offers a transfer in reset or at the first edge after
   it (``a_reset_quiet``). The egress holds its beat under backpressure,
   each flit is four consecutive beats, the retrain request is held until
-  acknowledged and falls after it, and ``pready`` is high out of reset.
+  acknowledged and falls after it (or after its first cycle, when the
+  link was already down in it), and ``pready`` is high out of reset.
 * A credited lossless beat is never held off for 2,000 cycles.
 * No flit leaves a bridge in the first 125 cycles after its reset. The
   first INIT after a reset carries the echo of the last INIT_ACK that
