@@ -343,17 +343,17 @@ tree.
      - 20
      - PASS
    * - pack
-     - 268
-     - 290.8
-     - 24,013
-     - 3,636.0
+     - 327
+     - 374.6
+     - 24,192
+     - 3,657.4
      - 0
      - PASS
    * - rpl
-     - 35
-     - -128.6
-     - 1,134
-     - 1,000.8
+     - 20
+     - -198.0
+     - 1,135
+     - 992.2
      - 3
      - PASS
    * - rxchk
@@ -378,12 +378,21 @@ tree.
      - 10
      - PASS
    * - lnk
-     - 466
-     - 313.5
-     - 6,101
-     - 932.7
+     - 552
+     - 412.5
+     - 6,067
+     - 931.8
      - 0
      - PASS
+
+The pack, rpl and lnk rows were measured again (``make synth-pack``,
+``make synth-rpl``, ``make synth-lnk``) after the stop at link fall and
+the replay descriptor taken from the ring's read port. The replay
+controller's worst path before buffering now runs from ``rc_ack_seq``
+through the pointer update to the register that qualifies the packer's
+take. The full design and the layout of these three units were not run
+again on that RTL, so the full-design figures above and the layout rows
+below for them are from the RTL before it.
 
 Layout of each unit (``make pnr``), measured on the RTL in this tree with
 the constraints and settings in ``syn/``. Cells are the standard cells
