@@ -297,17 +297,17 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 4
+     - 85
    * - Worst path slack before buffering
-     - -224.7
+     - -179.8
    * - Total negative slack before buffering
-     - -1,883.2
+     - -2,609.6
    * - Cells
-     - 144,912
+     - 145,340
    * - Registers
-     - 25,946
+     - 25,939
    * - Cell area
-     - 89,043.1
+     - 89,070.3
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
@@ -316,8 +316,8 @@ Synthesis, full design (``make synth``):
 The worst path of the full design runs from a class's usage register
 through the minimum-gap and pool sums of the admission accounting to the
 free-pool register (``u_adm.u_acct``). It meets the clock by the estimate
-with 4 ps to spare. The figure moves by tens of ps between runs on nearly
-the same RTL (+27, +94 and +4 ps on the last three revisions), because
+with 85 ps to spare. The figure moves by tens of ps between runs on nearly
+the same RTL (+27, +94, +4 and +85 ps on the last four revisions), because
 synthesis restructures the larger design differently each time, although
 the admission unit itself was not edited. Laid out alone, the unit meets
 timing with 274 ps of setup slack.
@@ -390,9 +390,12 @@ The pack, rpl and lnk rows were measured again (``make synth-pack``,
 the replay descriptor taken from the ring's read port. The replay
 controller's worst path before buffering now runs from ``rc_ack_seq``
 through the pointer update to the register that qualifies the packer's
-take. The full design and the layout of these three units were not run
-again on that RTL, so the full-design figures above and the layout rows
-below for them are from the RTL before it.
+take. In the full design, where the ports see their real neighbours, the
+replay controller's worst path before buffering is at -77.1 ps and the
+packer's at +501.2 ps, so the descriptor from the ring's read port reaches
+the packer's registers in time. The layout of these three units was not
+run again on that RTL, so the layout rows below for them are from the RTL
+before it.
 
 Layout of each unit (``make pnr``), measured on the RTL in this tree with
 the constraints and settings in ``syn/``. Cells are the standard cells
