@@ -393,9 +393,8 @@ through the pointer update to the register that qualifies the packer's
 take. In the full design, where the ports see their real neighbours, the
 replay controller's worst path before buffering is at -77.1 ps and the
 packer's at +501.2 ps, so the descriptor from the ring's read port reaches
-the packer's registers in time. The layout of these three units was not
-run again on that RTL, so the layout rows below for them are from the RTL
-before it.
+the packer's registers in time. The layout of the three units was run
+again on that RTL (``make pnr-pack``, ``make pnr-rpl``, ``make pnr-lnk``).
 
 Layout of each unit (``make pnr``), measured on the RTL in this tree with
 the constraints and settings in ``syn/``. Cells are the standard cells
@@ -429,22 +428,22 @@ admission unit's register files congest routing: global routing fails at
      - Equal
      - PASS
    * - pack
-     - 29,851
+     - 29,801
      - 0
-     - 9,869
-     - 775.9
-     - 20.0
-     - 32,547 of 32,547
+     - 9,924
+     - 710.4
+     - 21.8
+     - 32,482 of 32,482
      - 0
      - Equal
      - PASS
    * - rpl
-     - 2,515
+     - 2,585
      - 3
-     - 2,964
-     - 442.6
-     - 19.0
-     - 2,183 of 2,183
+     - 2,941
+     - 417.6
+     - 23.6
+     - 2,247 of 2,247
      - 0
      - Equal
      - PASS
@@ -479,12 +478,12 @@ admission unit's register files congest routing: global routing fails at
      - Equal
      - PASS
    * - lnk
-     - 7,666
+     - 7,640
      - 0
-     - 2,734
-     - 919.9
-     - 29.4
-     - 7,346 of 7,346
+     - 2,732
+     - 824.5
+     - 29.2
+     - 7,320 of 7,320
      - 0
      - Equal
      - PASS
