@@ -297,17 +297,17 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 4
+     - 85
    * - Worst path slack before buffering
-     - -224.7
+     - -179.8
    * - Total negative slack before buffering
-     - -1,883.2
+     - -2,609.6
    * - Cells
-     - 144,912
+     - 145,340
    * - Registers
-     - 25,946
+     - 25,939
    * - Cell area
-     - 89,043.1
+     - 89,070.3
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
@@ -316,8 +316,8 @@ Synthesis, full design (``make synth``):
 The worst path of the full design runs from a class's usage register
 through the minimum-gap and pool sums of the admission accounting to the
 free-pool register (``u_adm.u_acct``). It meets the clock by the estimate
-with 4 ps to spare. The figure moves by tens of ps between runs on nearly
-the same RTL (+27, +94 and +4 ps on the last three revisions), because
+with 85 ps to spare. The figure moves by tens of ps between runs on nearly
+the same RTL (+27, +94, +4 and +85 ps on the last four revisions), because
 synthesis restructures the larger design differently each time, although
 the admission unit itself was not edited. Laid out alone, the unit meets
 timing with 274 ps of setup slack.
@@ -343,17 +343,17 @@ tree.
      - 20
      - PASS
    * - pack
-     - 268
-     - 290.8
-     - 24,013
-     - 3,636.0
+     - 327
+     - 374.6
+     - 24,192
+     - 3,657.4
      - 0
      - PASS
    * - rpl
-     - 35
-     - -128.6
-     - 1,134
-     - 1,000.8
+     - 20
+     - -198.0
+     - 1,135
+     - 992.2
      - 3
      - PASS
    * - rxchk
@@ -378,12 +378,23 @@ tree.
      - 10
      - PASS
    * - lnk
-     - 466
-     - 313.5
-     - 6,101
-     - 932.7
+     - 552
+     - 412.5
+     - 6,067
+     - 931.8
      - 0
      - PASS
+
+The pack, rpl and lnk rows were measured again (``make synth-pack``,
+``make synth-rpl``, ``make synth-lnk``) after the stop at link fall and
+the replay descriptor taken from the ring's read port. The replay
+controller's worst path before buffering now runs from ``rc_ack_seq``
+through the pointer update to the register that qualifies the packer's
+take. In the full design, where the ports see their real neighbours, the
+replay controller's worst path before buffering is at -77.1 ps and the
+packer's at +501.2 ps, so the descriptor from the ring's read port reaches
+the packer's registers in time. The layout of the three units was run
+again on that RTL (``make pnr-pack``, ``make pnr-rpl``, ``make pnr-lnk``).
 
 Layout of each unit (``make pnr``), measured on the RTL in this tree with
 the constraints and settings in ``syn/``. Cells are the standard cells
@@ -417,22 +428,22 @@ admission unit's register files congest routing: global routing fails at
      - Equal
      - PASS
    * - pack
-     - 29,851
+     - 29,801
      - 0
-     - 9,869
-     - 775.9
-     - 20.0
-     - 32,547 of 32,547
+     - 9,924
+     - 710.4
+     - 21.8
+     - 32,482 of 32,482
      - 0
      - Equal
      - PASS
    * - rpl
-     - 2,515
+     - 2,585
      - 3
-     - 2,964
-     - 442.6
-     - 19.0
-     - 2,183 of 2,183
+     - 2,941
+     - 417.6
+     - 23.6
+     - 2,247 of 2,247
      - 0
      - Equal
      - PASS
@@ -467,12 +478,12 @@ admission unit's register files congest routing: global routing fails at
      - Equal
      - PASS
    * - lnk
-     - 7,666
+     - 7,640
      - 0
-     - 2,734
-     - 919.9
-     - 29.4
-     - 7,346 of 7,346
+     - 2,732
+     - 824.5
+     - 29.2
+     - 7,320 of 7,320
      - 0
      - Equal
      - PASS

@@ -19,6 +19,7 @@ module pal_rpl_chk #(
     input logic rc_ack_valid,
     input logic lk_flush,
     input logic lk_retrain_start,
+    input logic link_fall,
     input logic [6:0] lk_cfg_window,
     input logic rp_window_open,
     input logic [SEQ_W-1:0] rp_next_seq,
@@ -193,17 +194,17 @@ module pal_rpl_chk #(
   else $error("rpl: commit of %0d lands on a live descriptor", rp_next_seq);
 
   // Replay presentation
+  // A flit shown in consecutive cycles keeps its descriptor
   a_rpl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && !pk_rpl_take |=> !rp_rpl_valid
-          || $stable(
-      {rp_rpl_seq, rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}
+      rp_rpl_valid && $past(rp_rpl_valid) && rp_rpl_seq == $past(rp_rpl_seq) |-> $stable(
+      {rp_rpl_class, rp_rpl_start, rp_rpl_slots, rp_rpl_eop, rp_rpl_cells}
   ))
   else $error("rpl: presented descriptor changed before take");
 
   a_rpl_withdraw :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && !pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      rp_rpl_valid && !pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           |=> rp_rpl_valid || rp_timer_replay)
   else $error("rpl: descriptor withdrawn without an ack, rewind or flush");
 
@@ -224,9 +225,11 @@ module pal_rpl_chk #(
   else $error("rpl: replay pointer outside the unacked range");
 
   // Replay order
+  // A take names the flit shown in the cycle before it
   a_order_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rp_rpl_valid && pk_rpl_take && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      pk_rpl_take && $past(rp_rpl_valid) && rp_rpl_valid && rp_rpl_seq == $past(rp_rpl_seq)
+          && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           |=> rp_timer_replay || rp_send_seq == seq_t'($past(
       rp_rpl_seq
   ) + 1'b1) || (rp_send_seq == rp_next_seq && seq_t'($past(
@@ -238,7 +241,7 @@ module pal_rpl_chk #(
 
   a_order_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rp_rpl_valid && pk_rpl_take) && !rc_ack_valid && !lk_flush && !lk_retrain_start
+      !(rp_rpl_valid && pk_rpl_take) && !rc_ack_valid && !lk_flush && !lk_retrain_start && !link_fall
           && rp_send_seq != rp_next_seq && !rp_flush_busy
           |=> rp_timer_replay || rp_send_seq == $past(
       rp_send_seq
@@ -326,6 +329,7 @@ bind pal_rpl pal_rpl_chk #(
     .rc_ack_valid(rc_ack_valid),
     .lk_flush(lk_flush),
     .lk_retrain_start(lk_retrain_start),
+    .link_fall(link_fall),
     .lk_cfg_window(lk_cfg_window),
     .rp_window_open(rp_window_open),
     .rp_next_seq(rp_next_seq),

@@ -792,16 +792,33 @@ module tb;
     tx_idle[0] = 0;
     link_up[0] = 0;
     link_up[1] = 0;
-    wait_cycles(3);
+    wait_cycles(1);
+    check(state[0] == RETRAIN && state[1] == RETRAIN && !tx_en[0],
+          "link drop with the packer busy did not enter RETRAIN at once");
     link_up[0] = 1;
     link_up[1] = 1;
-    wait_cycles(5);
-    check(state[0] == ACTIVE && !tx_en[0], "stop not held after a short drop");
+    wait_state(0, ACTIVE, 3, "relink after a short drop");
+    wait_state(1, ACTIVE, 3, "far end after a short drop");
+    check(!retrain_req[0] && !retrain_req[1], "retrain requested after the PHY had dropped the link");
     tx_idle[0] = 1;
-    wait_state(0, RETRAIN, 10, "RETRAIN after a short drop");
+
+    $display("lnk: link drop of one cycle while a requested stop waits for the packer");
+    tx_idle[0] = 0;
+    write_reg(0, 12'h000, 2);
+    wait_cycles(4);
+    check(state[0] == ACTIVE && !tx_en[0] && !retrain_req[0], "requested stop not held for the packer");
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(1);
+    link_up[0] = 1;
+    link_up[1] = 1;
+    check(state[0] == RETRAIN && state[1] == RETRAIN, "link drop did not end the requested stop at once");
+    wait_state(0, ACTIVE, 3, "relink after a drop during a requested stop");
+    wait_state(1, ACTIVE, 3, "far end after a drop during a requested stop");
     check(!retrain_req[0], "retrain requested after the PHY had dropped the link");
-    wait_state(0, ACTIVE, 10, "relink after a short drop");
-    wait_state(1, ACTIVE, 20, "far end after a short drop");
+    tx_idle[0] = 1;
+    wait_cycles(10);
+    check(state[0] == ACTIVE && tx_en[0], "the drop did not take the place of the requested retrain");
 
     $display("lnk: retrain count held at zero with nothing unacked");
     rp_unacked[0] = 0;
@@ -812,6 +829,27 @@ module tb;
     end
     read_reg(0, 12'h004, value);
     check(value[23:16] == 0, $sformatf("retrain count %0d with nothing unacked", value[23:16]));
+
+    $display("lnk: request rising in the cycle the link falls");
+    write_reg(0, 12'h000, 2);
+    begin
+      int n = 0;
+      while (!retrain_req[0] && n < 50) begin
+        @(posedge clk);
+        #1;
+        n++;
+      end
+    end
+    check(retrain_req[0] && state[0] == RETRAIN, "no request for the retrain");
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(1);
+    check(!retrain_req[0], "request kept after the link fell in its first cycle");
+    link_up[0] = 1;
+    link_up[1] = 1;
+    wait_state(0, ACTIVE, 3, "relink after a withdrawn request");
+    wait_state(1, ACTIVE, 3, "far end after a withdrawn request");
+    check(!retrain_req[0], "request raised again after the relink");
 
     $display("lnk: retrain limit");
     write_reg(0, 12'h028, 2);
