@@ -102,23 +102,30 @@ module pal_adm_chk (
   end
 
   // Settings as the accounting takes them, one cycle after the port. A
-  // minimum is applied in the cycle after that.
+  // minimum is staged in the cycle after that and applied one cycle later,
+  // and the share test sees an alpha one cycle after it is taken.
   logic [95:0] min_seen;
+  logic [95:0] min_staged;
   logic [95:0] min_applied;
   logic [23:0] alpha_seen;
+  logic [23:0] alpha_applied;
   logic [95:0] cap_seen;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < 8; c++) begin
         min_seen[c*12+:12] <= 12'(RST_MIN);
+        min_staged[c*12+:12] <= 12'(RST_MIN);
         min_applied[c*12+:12] <= 12'(RST_MIN);
         alpha_seen[c*3+:3] <= 3'(RST_ALPHA);
+        alpha_applied[c*3+:3] <= 3'(RST_ALPHA);
         cap_seen[c*12+:12] <= 12'(RST_CAP);
       end
     end else begin
       min_seen <= lk_cfg_min;
-      min_applied <= min_seen;
+      min_staged <= min_seen;
+      min_applied <= min_staged;
       alpha_seen <= lk_cfg_alpha;
+      alpha_applied <= alpha_seen;
       cap_seen <= lk_cfg_cap;
     end
   end
@@ -145,6 +152,7 @@ module pal_adm_chk (
   logic over_mismatch;
   logic min_mismatch;
   logic cred_mismatch;
+  logic [7:0] min_quiet;
   int   reserve;
   always_comb begin
     sum_u = 0;
@@ -178,7 +186,10 @@ module pal_adm_chk (
       if (int'(over_pos[c*12+:12]) != max2(u_of(c) - m_of(c), 0)) over_mismatch = 1;
       if (min_prev[c*12+:12] != min_applied[c*12+:12]) min_mismatch = 1;
       if (lk_cfg_min[c*12+:12] != min_seen[c*12+:12]) min_changes++;
-      if (min_seen[c*12+:12] != min_applied[c*12+:12]) min_moving++;
+      // A class takes no grant while a new minimum is seen, staged or applied
+      min_quiet[c] = min_seen[c*12+:12] == min_staged[c*12+:12] &&
+          min_staged[c*12+:12] == min_prev[c*12+:12];
+      if (!min_quiet[c]) min_moving++;
     end
   end
 
@@ -191,7 +202,7 @@ module pal_adm_chk (
     after = sum_c - max2(u, m) + max2(u + g, m);
     if (u + g <= m) return sum_u + g <= POOL;
     return (after <= POOL) &&
-        (!share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << alpha_seen[c*3+:3]))));
+        (!share_test || (f > 0 && (max2(u - m, 0) * 8 < (f << alpha_applied[c*3+:3]))));
   endfunction
 
   // Grant of this cycle and the die classes that qualify
@@ -210,7 +221,7 @@ module pal_adm_chk (
     grant_legal = rule(grant_c, grant_g, grant_share_test);
     for (int c = 0; c < 6; c++) begin
       die_qualify[c] = rule(c, 1, 1'b1) && (out_cred[c*12+:12] < cap_seen[c*12+:12]) &&
-          (min_seen[c*12+:12] == min_prev[c*12+:12]);
+          min_quiet[c];
     end
     req_rule = req_be ? rule(int'(beat_class), int'(be_max), 1'b1) :
         rule(int'(beat_class), 1, 1'b0);
@@ -260,8 +271,7 @@ module pal_adm_chk (
               die_qualify);
 
   a_no_grant_on_min_change :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_now |-> min_seen[grant_c*12+:12] == min_prev[grant_c*12+:12])
+  assert property (@(posedge clk) disable iff (!rst_n) grant_now |-> min_quiet[grant_c])
   else $error("pal_adm: grant to class %0d while its minimum changes", grant_c);
 
   a_single_cell_return :
@@ -344,6 +354,7 @@ module pal_adm_chk (
   int n_free_grant = 0;
   int n_free_min = 0;
   int n_grant_min = 0;
+  int n_grant_alpha = 0;
   int n_two_frees = 0;
   int n_ret_die = 0;
   int n_held = 0;
@@ -360,10 +371,11 @@ module pal_adm_chk (
         n_be_pair <= n_be_pair + 1;
       if (grant_now && freed_s1[grant_c] != 0) n_free_grant <= n_free_grant + 1;
       for (int c = 0; c < 8; c++) begin
-        if (min_seen[c*12+:12] != min_applied[c*12+:12] && freed_s1[c] != 0)
-          n_free_min <= n_free_min + 1;
+        if (!min_quiet[c] && freed_s1[c] != 0) n_free_min <= n_free_min + 1;
       end
       if (min_moving != 0 && grant_now) n_grant_min <= n_grant_min + 1;
+      if (grant_now && alpha_seen[grant_c*3+:3] != alpha_applied[grant_c*3+:3])
+        n_grant_alpha <= n_grant_alpha + 1;
       if (rp_free_valid != 0 && pk_free_valid && rp_free_class != pk_free_class)
         n_two_frees <= n_two_frees + 1;
       if (ret_valid && die_found) n_ret_die <= n_ret_die + 1;

@@ -156,7 +156,9 @@ module pal_adm (
   assign req_valid = beat_go && ((beat_lossless && !credited) || be_first);
   assign wr_valid = beat_go && (credited || ((beat_lossless || be_first) && req_ok) || be_pass);
   assign req_take = req_valid && req_ok && (!beat_lossless || wr_ready);
-  assign use_valid = credited && wr_fire;
+  // Spend the credit on the write's own terms, since a credited beat never
+  // waits for a grant and the answer to a request is late in the cycle
+  assign use_valid = credited && beat_go && wr_ready;
   assign beat_ready = beat_go && (wr_fire || (!beat_lossless &&
       ((be_first && !req_ok) || (beat_state == BE_DROP) || (beat_state == BE_CUT))));
 

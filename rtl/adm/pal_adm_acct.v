@@ -104,14 +104,14 @@ module pal_adm_acct (
   genvar g;
   integer c;
 
-  // Frees, minimums and credit caps are registered at the ports and applied
-  // one cycle later, so the totals and every grant test start from flops. A
-  // free or a write counts from the cycle it is applied, in every total at once.
-  reg [KW-1:0] rp_count;
-  reg [PAL_CLASS_W-1:0] rp_class;
-  reg pk_valid;
-  reg [PAL_CLASS_W-1:0] pk_class;
+  // Frees, minimums, alphas and credit caps are registered at the ports and
+  // applied one cycle later, a minimum after one more stage, so the totals
+  // and every grant test start from flops. A free or a write counts from the
+  // cycle it is applied, in every total at once.
+  reg [KW-1:0] frees[0:PAL_CLASSES-1];
+  reg [KW-1:0] sum_frees;
   reg [UW-1:0] min_s1[0:PAL_CLASSES-1];
+  reg [PAL_ALPHA_W-1:0] alpha_s1[0:PAL_CLASSES-1];
   reg [UW-1:0] cap_s1[0:PAL_LOSSLESS-1];
 
   reg [KW-1:0] rp_count_in;
@@ -123,25 +123,36 @@ module pal_adm_acct (
     end
   end
 
+  // Count the frees of each class
+  wire [KW-1:0] pk_count_in = {{(KW - 1) {1'b0}}, pk_free_valid};
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rp_count <= {KW{1'b0}};
-      rp_class <= {PAL_CLASS_W{1'b0}};
-      pk_valid <= 1'b0;
-      pk_class <= {PAL_CLASS_W{1'b0}};
-    end else begin
-      rp_count <= rp_count_in;
-      rp_class <= rp_free_class;
-      pk_valid <= pk_free_valid;
-      pk_class <= pk_free_class;
-    end
+    if (!rst_n) sum_frees <= {KW{1'b0}};
+    else sum_frees <= rp_count_in + pk_count_in;
   end
 
   generate
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_frees
+      wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) frees[g] <= {KW{1'b0}};
+        else
+          frees[g] <= ((rp_free_class == cls) ? rp_count_in : {KW{1'b0}}) +
+              ((pk_free_class == cls) ? pk_count_in : {KW{1'b0}});
+      end
+    end
+
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min_in
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) min_s1[g] <= PAL_RST_MIN;
         else min_s1[g] <= cfg_min[g*UW+:UW];
+      end
+    end
+
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_alpha_in
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) alpha_s1[g] <= PAL_RST_ALPHA;
+        else alpha_s1[g] <= cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
       end
     end
 
@@ -172,29 +183,28 @@ module pal_adm_acct (
     end
   end
 
-  // Count the frees of each class
-  wire pk_same = pk_class == rp_class;
-  wire [KW-1:0] pk_one = {{(KW - 1) {1'b0}}, pk_valid};
-  wire [UW-1:0] sum_frees = {{(UW - KW) {1'b0}}, rp_count} + {{(UW - KW) {1'b0}}, pk_one};
-
-  wire [KW-1:0] frees[0:PAL_CLASSES-1];
-  generate
-    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_frees
-      wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
-      assign frees[g] = ((rp_class == cls) ? rp_count : {KW{1'b0}}) +
-          ((pk_valid && (pk_class == cls)) ? pk_one : {KW{1'b0}});
-    end
-  endgenerate
-
-  // Classes whose minimum waits to be applied, kept in a register so the
+  // Classes whose minimum waits to be staged, kept in a register so the
   // pick below starts from flops
   reg  [PAL_CLASSES-1:0] min_diff;
+
+  // Minimum change staged for the next cycle: its class as a one-hot, the
+  // new value, the class's usage over it and the change to the free pool
+  reg  [PAL_CLASSES-1:0] min_apply;
+  reg  [         UW-1:0] min_value_s2;
+  reg  [         OW-1:0] min_gap_s2;
+  reg  [         UW-1:0] min_gap_pos_s2;
+  reg  [         TW-1:0] min_delta_s2;
+
+  // Frees that reach the staged class in the cycle it is applied, taken
+  // from the ports as the free counts are loaded
+  reg  [         KW-1:0] min_cut_s2;
 
   // Pick the lowest differing class as a one-hot
   wire [PAL_CLASSES-1:0] min_pick = min_diff & (~min_diff + {{(PAL_CLASSES - 1) {1'b0}}, 1'b1});
 
-  // A class whose minimum is changing takes no grant and no return this cycle
-  assign req_hold = min_diff[req_class];
+  // A class whose minimum is staged or applied takes no grant and no return
+  wire [PAL_CLASSES-1:0] min_busy = min_diff | min_apply;
+  assign req_hold = min_busy[req_class];
 
   // Test the pool for every class
   wire pool_pos = !free_pool[TW-1] && (free_pool != {TW{1'b0}});
@@ -202,8 +212,9 @@ module pal_adm_acct (
   wire sum_be_room = sum_used <= be_room;
 
   // Share test as a threshold on the free pool, so no multiply is needed.
-  // The threshold is kept in a register beside the usage, which applies an
-  // alpha write one cycle after it reaches the port.
+  // The threshold is kept in a register beside the usage and formed from the
+  // registered alpha, so the test sees an alpha write two cycles after it
+  // reaches the port.
   wire [PAL_CLASSES-1:0] within_one;
   wire [PAL_CLASSES-1:0] share_ok;
   wire [PAL_CLASSES-1:0] take_ok;
@@ -216,16 +227,19 @@ module pal_adm_acct (
   endgenerate
 
   // Test a best-effort reservation for both classes, so the beat's class
-  // only selects a finished answer
+  // only selects a finished answer. The pool is compared with both costs,
+  // and the sign of the usage above the minimum picks one.
   wire [BE_CLASSES-1:0] be_ok;
   generate
     for (g = 0; g < BE_CLASSES; g = g + 1) begin : g_be_test
       localparam integer CLS = PAL_LOSSLESS + g;
       wire [OW-1:0] class_over = over[CLS];
-      wire [  OW:0] over_be = {class_over[OW-1], class_over} + {2'b00, be_max};
-      wire          be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
-      wire [  UW:0] be_cost = !class_over[OW-1] ? {1'b0, be_max} : over_be[UW:0];
-      wire          be_fit = $signed(free_pool) >= $signed({{(TW - UW - 1) {1'b0}}, be_cost});
+      wire [OW:0] over_be = {class_over[OW-1], class_over} + {2'b00, be_max};
+      wire be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
+      wire [  TW:0] fit_left = {free_pool[TW-1], free_pool} -
+          {{(TW - OW + 1) {class_over[OW-1]}}, class_over} - {{(TW - UW + 1) {1'b0}}, be_max};
+      wire fit_all = $signed(free_pool) >= $signed({{(TW - UW) {1'b0}}, be_max});
+      wire be_fit = class_over[OW-1] ? !fit_left[TW] : fit_all;
       assign be_ok[g] = be_within ? sum_be_room : (be_fit && share_ok[CLS]);
     end
   endgenerate
@@ -245,7 +259,7 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
       wire die_ok = within_one[g] ? sum_room : share_ok[g];
-      assign die_want[g]   = !min_diff[g] && die_ok && (out_cred[g] < cap_s1[g]);
+      assign die_want[g]   = !min_busy[g] && die_ok && (out_cred[g] < cap_s1[g]);
       assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
     end
   endgenerate
@@ -283,60 +297,112 @@ module pal_adm_acct (
     end
   end
 
-  // Apply frees and minimum changes
+  // Apply frees
   wire [OW-1:0] over_freed[0:PAL_CLASSES-1];
   wire [UW-1:0] usage_freed[0:PAL_CLASSES-1];
   wire [OW-1:0] over_min[0:PAL_CLASSES-1];
-  wire [OW-1:0] min_gap[0:PAL_CLASSES-1];
   wire [PAL_CLASSES-1:0] freed_pos;
   wire [PAL_CLASSES-1:0] free_drop_one;
   wire [KW-1:0] free_drop[0:PAL_CLASSES-1];
-  wire [KW-1:0] min_drop[0:PAL_CLASSES-1];
-  wire [UW-1:0] min_gap_pos[0:PAL_CLASSES-1];
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_freed
       wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[g]};
       assign over_freed[g] = over[g] - {1'b0, cut};
       assign usage_freed[g] = usage[g] - cut;
-      assign min_gap[g] = {1'b0, usage[g]} - {1'b0, min_s1[g]};
-      assign over_min[g] = min_gap[g] - {1'b0, cut};
-      assign min_gap_pos[g] = min_gap[g][OW-1] ? {UW{1'b0}} : min_gap[g][UW-1:0];
+      assign over_min[g] = {1'b0, usage[g]} - {1'b0, min_s1[g]} - {1'b0, cut};
       assign freed_pos[g] = !over[g][OW-1] && (over_pos[g] >= cut);
       // Drop the committed total by shared frees
       assign free_drop_one[g] = over_pos[g] != {UW{1'b0}};
       assign free_drop[g] = (over_pos[g] < cut) ? over_pos[g][KW-1:0] : frees[g];
-      assign min_drop[g] = (min_gap_pos[g] < cut) ? min_gap_pos[g][KW-1:0] : frees[g];
     end
   endgenerate
 
-  // Committed change of the two free classes; a class whose minimum changes
-  // is counted whole in the minimum term instead
-  wire a_in_min = min_pick[rp_class];
-  wire b_in_min = min_pick[pk_class];
-  wire [KW-1:0] drop_a = a_in_min ? {KW{1'b0}} : free_drop[rp_class];
-  wire drop_b = pk_valid && !pk_same && !b_in_min && free_drop_one[pk_class];
-
-  // Committed change of the class whose minimum changes, taken at the new
-  // minimum before its frees so the frees only cost a small correction
-  reg [UW-1:0] min_old;
-  reg [UW-1:0] min_old_pos;
-  reg [UW-1:0] min_new;
-  reg [UW-1:0] min_new_pos;
-  reg [KW-1:0] min_new_drop;
+  // Alpha of the class whose staged minimum is applied
+  reg [PAL_ALPHA_W-1:0] min_alpha;
   always @(*) begin
-    min_old = {UW{1'b0}};
-    min_old_pos = {UW{1'b0}};
-    min_new = {UW{1'b0}};
-    min_new_pos = {UW{1'b0}};
-    min_new_drop = {KW{1'b0}};
+    min_alpha = {PAL_ALPHA_W{1'b0}};
     for (c = 0; c < PAL_CLASSES; c = c + 1) begin
-      min_old = min_old | (min_prev[c] & {UW{min_pick[c]}});
-      min_old_pos = min_old_pos | (over_pos[c] & {UW{min_pick[c]}});
-      min_new = min_new | (min_s1[c] & {UW{min_pick[c]}});
-      min_new_pos = min_new_pos | (min_gap_pos[c] & {UW{min_pick[c]}});
-      min_new_drop = min_new_drop | (min_drop[c] & {KW{min_pick[c]}});
+      min_alpha = min_alpha | (alpha_s1[c] & {PAL_ALPHA_W{min_apply[c]}});
     end
   end
+
+  wire [OW-1:0] over_staged = min_gap_s2 - {{(OW - KW) {1'b0}}, min_cut_s2};
+  wire [NW-1:0] need_staged = need_of(over_staged, min_alpha);
+  wire [KW-1:0] min_drop = (min_gap_pos_s2 < {{(UW - KW) {1'b0}}, min_cut_s2}) ?
+      min_gap_pos_s2[KW-1:0] : min_cut_s2;
+
+  // Stage the picked minimum. The class takes no grant in this cycle or
+  // the next, so its usage after this cycle's frees is its usage when the
+  // change is applied, and the pool change is formed here from flops. A
+  // class whose change is being applied is taken at its staged values.
+  wire [TW-1:0] min_delta[0:PAL_CLASSES-1];
+  generate
+    for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_min_stage
+      wire [OW-1:0] over_old = min_apply[g] ? over_staged : over_freed[g];
+      wire [UW-1:0] min_old = min_apply[g] ? min_value_s2 : min_prev[g];
+      wire [UW-1:0] keep_old = over_old[OW-1] ? min_old : usage_freed[g];
+      wire [UW-1:0] keep_new = over_min[g][OW-1] ? min_s1[g] : usage_freed[g];
+      assign min_delta[g] = {{(TW - UW) {1'b0}}, keep_old} - {{(TW - UW) {1'b0}}, keep_new};
+    end
+  endgenerate
+
+  wire min_rp_in = min_pick[rp_free_class];
+  wire min_pk_in = pk_free_valid && min_pick[pk_free_class];
+
+  // Classes whose frees drop the committed total next cycle, as one-hots of
+  // the two free ports. The class whose minimum is applied then is left out,
+  // and so is the packer's free when it shares the class of the others.
+  wire [PAL_CLASSES-1:0] rp_hot_in = {{(PAL_CLASSES - 1) {1'b0}}, 1'b1} << rp_free_class;
+  wire [PAL_CLASSES-1:0] pk_hot_in = {{(PAL_CLASSES - 1) {1'b0}}, pk_free_valid} << pk_free_class;
+  reg [PAL_CLASSES-1:0] rp_drop_hot;
+  reg [PAL_CLASSES-1:0] pk_drop_hot;
+
+  reg [UW-1:0] pick_value;
+  reg [OW-1:0] pick_gap;
+  reg [TW-1:0] pick_delta;
+  always @(*) begin
+    pick_value = {UW{1'b0}};
+    pick_gap   = {OW{1'b0}};
+    pick_delta = {TW{1'b0}};
+    for (c = 0; c < PAL_CLASSES; c = c + 1) begin
+      pick_value = pick_value | (min_s1[c] & {UW{min_pick[c]}});
+      pick_gap   = pick_gap | (over_min[c] & {OW{min_pick[c]}});
+      pick_delta = pick_delta | (min_delta[c] & {TW{min_pick[c]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_apply      <= {PAL_CLASSES{1'b0}};
+      min_value_s2   <= {UW{1'b0}};
+      min_gap_s2     <= {OW{1'b0}};
+      min_gap_pos_s2 <= {UW{1'b0}};
+      min_delta_s2   <= {TW{1'b0}};
+      rp_drop_hot    <= {PAL_CLASSES{1'b0}};
+      pk_drop_hot    <= {PAL_CLASSES{1'b0}};
+      min_cut_s2     <= {KW{1'b0}};
+    end else begin
+      min_apply      <= min_pick;
+      min_value_s2   <= pick_value;
+      min_gap_s2     <= pick_gap;
+      min_gap_pos_s2 <= pick_gap[OW-1] ? {UW{1'b0}} : pick_gap[UW-1:0];
+      min_delta_s2   <= pick_delta;
+      rp_drop_hot    <= rp_hot_in & ~min_pick;
+      pk_drop_hot    <= pk_hot_in & ~rp_hot_in & ~min_pick;
+      min_cut_s2     <= (min_rp_in ? rp_count_in : {KW{1'b0}}) + {{(KW - 1) {1'b0}}, min_pk_in};
+    end
+  end
+
+  // Committed change of the two free classes; the class whose minimum is
+  // applied is counted in the minimum terms instead
+  reg [KW-1:0] drop_a;
+  always @(*) begin
+    drop_a = {KW{1'b0}};
+    for (c = 0; c < PAL_CLASSES; c = c + 1) begin
+      drop_a = drop_a | (free_drop[c] & {KW{rp_drop_hot[c]}});
+    end
+  end
+  wire drop_b = |(free_drop_one & pk_drop_hot);
 
   // Grant and return events of this cycle. A best-effort packet of one
   // cell takes its reservation and returns all but one cell at once, so it
@@ -349,19 +415,17 @@ module pal_adm_acct (
   wire die_rise = |(die_pick & freed_pos[PAL_LOSSLESS-1:0]);
   wire die_less = die_found && die_rise;
 
-  // Free pool and usage sum after the frees and minimum changes
-  wire [TW-1:0] pool_base = free_pool + {{(TW - KW) {1'b0}}, drop_a} +
-      {{(TW - 1) {1'b0}}, drop_b} + {{(TW - UW) {1'b0}}, min_old} +
-      {{(TW - UW) {1'b0}}, min_old_pos} + {{(TW - KW) {1'b0}}, min_new_drop} -
-      {{(TW - UW) {1'b0}}, min_new} - {{(TW - UW) {1'b0}}, min_new_pos};
+  // Free pool and usage sum after the frees and the staged minimum
+  wire [TW-1:0] pool_base = free_pool + min_delta_s2 + {{(TW - KW) {1'b0}}, drop_a} +
+      {{(TW - 1) {1'b0}}, drop_b} + {{(TW - KW) {1'b0}}, min_drop};
   wire [TW-1:0] pool_less = pool_base - {{(TW - 1) {1'b0}}, 1'b1};
-  wire [UW-1:0] sum_base = sum_used - sum_frees;
+  wire [UW-1:0] sum_base = sum_used - {{(UW - KW) {1'b0}}, sum_frees};
   wire [UW-1:0] sum_more = sum_base + {{(UW - 1) {1'b0}}, 1'b1};
   wire [UW-1:0] sum_big = sum_base + be_max;
 
-  // Reservations and returns concern the best-effort classes alone. Both
-  // classes form every total they can lead to, and the beat's class and
-  // events pick one at the end, so no carry chain follows the class decode.
+  // Reservations and returns concern the best-effort classes alone. Every
+  // total they can lead to is formed, with the clamps at the minimum taken
+  // as selects, so no carry chain follows a sign or the class decode.
   wire [TW-1:0] pool_big[0:BE_CLASSES-1];
   wire [TW-1:0] pool_ret[0:BE_CLASSES-1];
   wire [TW-1:0] pool_ret_less[0:BE_CLASSES-1];
@@ -373,39 +437,43 @@ module pal_adm_acct (
       wire [UW-1:0] cut = {{(UW - KW) {1'b0}}, frees[CLS]};
       wire [UW-1:0] amount = ret_amount[g*UW+:UW];
       wire [OW:0] over_be_freed = {over[CLS][OW-1], over[CLS]} + {2'b00, be_max} - {2'b00, cut};
-      wire [UW-1:0] top = freed_pos[CLS] ? over_freed[CLS][UW-1:0] : {UW{1'b0}};
+      wire [UW-1:0] top = over_freed[CLS][UW-1:0];
       // Count the reservation above the minimum
-      wire [UW-1:0] rise = freed_pos[CLS] ? be_max :
-          over_be_freed[OW] ? {UW{1'b0}} : over_be_freed[UW-1:0];
+      wire [TW-1:0] big_all = pool_base - {{(TW - UW) {1'b0}}, be_max};
+      wire [TW-1:0] big_part = pool_base - {{(TW - UW) {1'b0}}, over_be_freed[UW-1:0]};
       // Limit a return to the part above the minimum
-      wire [UW-1:0] fall = (amount < top) ? amount : top;
-      assign pool_big[g] = pool_base - {{(TW - UW) {1'b0}}, rise};
-      assign pool_ret[g] = pool_base + {{(TW - UW) {1'b0}}, fall};
-      assign pool_ret_less[g] = pool_base + {{(TW - UW) {1'b0}}, fall} - {{(TW - 1) {1'b0}}, 1'b1};
+      wire ret_short = amount < top;
+      wire [TW-1:0] ret_amount_pool = pool_base + {{(TW - UW) {1'b0}}, amount};
+      wire [TW-1:0] ret_top_pool = pool_base + {{(TW - UW) {1'b0}}, top};
+      wire [TW-1:0] ret_amount_less = ret_amount_pool - {{(TW - 1) {1'b0}}, 1'b1};
+      wire [TW-1:0] ret_top_less = ret_top_pool - {{(TW - 1) {1'b0}}, 1'b1};
+      assign pool_big[g] = freed_pos[CLS] ? big_all : over_be_freed[OW] ? pool_base : big_part;
+      assign pool_ret[g] = !freed_pos[CLS] ? pool_base : ret_short ? ret_amount_pool : ret_top_pool;
+      assign pool_ret_less[g] = !freed_pos[CLS] ? pool_less :
+          ret_short ? ret_amount_less : ret_top_less;
       assign sum_ret[g] = sum_base - amount;
       assign sum_ret_more[g] = sum_more - amount;
     end
   endgenerate
 
   // Pick the totals. A die credit is issued only in a cycle without a
-  // request, so it meets a return or nothing.
-  reg [TW-1:0] pool_next;
-  reg [UW-1:0] sum_next;
-  always @(*) begin
-    if (req_big) begin
-      pool_next = pool_big[be_pick];
-      sum_next  = sum_big;
-    end else if (req_ret) begin
-      pool_next = die_less ? pool_ret_less[be_pick] : pool_ret[be_pick];
-      sum_next  = die_found ? sum_ret_more[be_pick] : sum_ret[be_pick];
-    end else if (req_one) begin
-      pool_next = req_rise ? pool_less : pool_base;
-      sum_next  = sum_more;
-    end else begin
-      pool_next = die_less ? pool_less : pool_base;
-      sum_next  = die_found ? sum_more : sum_base;
-    end
-  end
+  // request, so it meets a return or nothing. The events are exclusive and
+  // pick with an AND-OR, which keeps the adders ahead of the late select.
+  wire ret_less = req_ret && die_less;
+  wire ret_keep = req_ret && !die_less;
+  wire step_less = req_one ? req_rise : (!req_big && !req_ret && die_less);
+  wire step_base = !req_big && !req_ret && !step_less;
+  wire sum_step = req_one || (!req_big && !req_ret && die_found);
+  wire sum_keep = !req_big && !req_ret && !sum_step;
+  wire ret_sum_more = req_ret && die_found;
+  wire ret_sum_keep = req_ret && !die_found;
+
+  wire [TW-1:0] pool_next = (pool_big[be_pick] & {TW{req_big}}) |
+      (pool_ret_less[be_pick] & {TW{ret_less}}) | (pool_ret[be_pick] & {TW{ret_keep}}) |
+      (pool_less & {TW{step_less}}) | (pool_base & {TW{step_base}});
+  wire [UW-1:0] sum_next = (sum_big & {UW{req_big}}) |
+      (sum_ret_more[be_pick] & {UW{ret_sum_more}}) | (sum_ret[be_pick] & {UW{ret_sum_keep}}) |
+      (sum_more & {UW{sum_step}}) | (sum_base & {UW{sum_keep}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,71 +485,55 @@ module pal_adm_acct (
     end
   end
 
-  // Update each class. The share threshold of every outcome is formed ahead
-  // of the select, so the shift does not follow the beat's class decode.
+  // Update each class. Every outcome and its share threshold are formed
+  // ahead of the select, so no adder or shift follows the beat's class
+  // decode.
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
-      wire min_here = min_pick[g];
+      wire min_here = min_apply[g];
       wire req_here = req_changes && (req_class == cls);
-      wire [PAL_ALPHA_W-1:0] alpha = cfg_alpha[g*PAL_ALPHA_W+:PAL_ALPHA_W];
+      wire [PAL_ALPHA_W-1:0] alpha = alpha_s1[g];
       wire [OW-1:0] over_one = over_freed[g] + {{UW{1'b0}}, 1'b1};
-      wire [NW-1:0] need_min = need_of(over_min[g], alpha);
+      wire [UW-1:0] usage_one = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
       wire [NW-1:0] need_freed = need_of(over_freed[g], alpha);
       wire [NW-1:0] need_one = need_of(over_one, alpha);
-      reg [OW-1:0] over_next;
-      reg [UW-1:0] usage_next;
-      reg [NW-1:0] need_next;
+      wire [OW-1:0] over_next;
+      wire [UW-1:0] usage_next;
+      wire [NW-1:0] need_next;
       wire [UW-1:0] pos_next = over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
 
       if (g < PAL_LOSSLESS) begin : g_lossless
-        wire one_here = (die_found && die_pick[g]) || (req_here && req_one);
+        wire one_here = !min_here && ((die_found && die_pick[g]) || (req_here && req_one));
+        wire keep_here = !min_here && !one_here;
 
-        always @(*) begin
-          if (min_here) begin
-            over_next  = over_min[g];
-            usage_next = usage_freed[g];
-            need_next  = need_min;
-          end else if (one_here) begin
-            over_next  = over_one;
-            usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
-            need_next  = need_one;
-          end else begin
-            over_next  = over_freed[g];
-            usage_next = usage_freed[g];
-            need_next  = need_freed;
-          end
-        end
+        assign over_next = (over_staged & {OW{min_here}}) | (over_one & {OW{one_here}}) |
+            (over_freed[g] & {OW{keep_here}});
+        assign usage_next = (usage_freed[g] & {UW{!one_here}}) | (usage_one & {UW{one_here}});
+        assign need_next = (need_staged & {NW{min_here}}) | (need_one & {NW{one_here}}) |
+            (need_freed & {NW{keep_here}});
       end else begin : g_be
         wire [UW-1:0] amount = ret_amount[(g-PAL_LOSSLESS)*UW+:UW];
         wire [OW-1:0] over_big = over_freed[g] + {1'b0, be_max};
         wire [OW-1:0] over_ret = over_freed[g] - {1'b0, amount};
+        wire [UW-1:0] usage_big = usage_freed[g] + be_max;
+        wire [UW-1:0] usage_ret = usage_freed[g] - amount;
         wire [NW-1:0] need_big = need_of(over_big, alpha);
         wire [NW-1:0] need_ret = need_of(over_ret, alpha);
 
-        always @(*) begin
-          if (min_here) begin
-            over_next  = over_min[g];
-            usage_next = usage_freed[g];
-            need_next  = need_min;
-          end else if (req_here && req_big) begin
-            over_next  = over_big;
-            usage_next = usage_freed[g] + be_max;
-            need_next  = need_big;
-          end else if (req_here && req_ret) begin
-            over_next  = over_ret;
-            usage_next = usage_freed[g] - amount;
-            need_next  = need_ret;
-          end else if (req_here && req_one) begin
-            over_next  = over_one;
-            usage_next = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
-            need_next  = need_one;
-          end else begin
-            over_next  = over_freed[g];
-            usage_next = usage_freed[g];
-            need_next  = need_freed;
-          end
-        end
+        wire big_here = !min_here && req_here && req_big;
+        wire ret_here = !min_here && req_here && req_ret;
+        wire one_here = !min_here && req_here && req_one;
+        wire keep_here = !min_here && !big_here && !ret_here && !one_here;
+
+        assign over_next = (over_staged & {OW{min_here}}) | (over_big & {OW{big_here}}) |
+            (over_ret & {OW{ret_here}}) | (over_one & {OW{one_here}}) |
+            (over_freed[g] & {OW{keep_here}});
+        assign usage_next = (usage_big & {UW{big_here}}) | (usage_ret & {UW{ret_here}}) |
+            (usage_one & {UW{one_here}}) | (usage_freed[g] & {UW{min_here || keep_here}});
+        assign need_next = (need_staged & {NW{min_here}}) | (need_big & {NW{big_here}}) |
+            (need_ret & {NW{ret_here}}) | (need_one & {NW{one_here}}) |
+            (need_freed & {NW{keep_here}});
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -497,8 +549,9 @@ module pal_adm_acct (
           over[g]     <= over_next;
           over_pos[g] <= pos_next;
           need[g]     <= need_next;
-          if (min_here) min_prev[g] <= min_s1[g];
-          min_diff[g] <= cfg_min[g*UW+:UW] != (min_here ? min_s1[g] : min_prev[g]);
+          if (min_here) min_prev[g] <= min_value_s2;
+          min_diff[g] <= cfg_min[g*UW+:UW] !=
+              (min_pick[g] ? min_s1[g] : min_here ? min_value_s2 : min_prev[g]);
         end
       end
     end
@@ -510,10 +563,11 @@ module pal_adm_acct (
       wire spend = use_valid && (use_class == cls);
       wire [UW-1:0] cred_more = out_cred[g] + {{(UW - 1) {1'b0}}, 1'b1};
       wire [UW-1:0] cred_less = out_cred[g] - {{(UW - 1) {1'b0}}, 1'b1};
+      wire [UW-1:0] cred_next = (cred_more & {UW{issue && !spend}}) |
+          (cred_less & {UW{spend && !issue}}) | (out_cred[g] & {UW{issue == spend}});
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) out_cred[g] <= {UW{1'b0}};
-        else if (issue && !spend) out_cred[g] <= cred_more;
-        else if (spend && !issue) out_cred[g] <= cred_less;
+        else out_cred[g] <= cred_next;
       end
     end
   endgenerate

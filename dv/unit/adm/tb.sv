@@ -422,6 +422,11 @@ module tb;
     lk_cfg_min[c*12+:12] = v[11:0];
   endtask
 
+  task automatic set_alpha(int c, int v);
+    @(negedge clk);
+    lk_cfg_alpha[c*3+:3] = v[2:0];
+  endtask
+
   function automatic int class_usage(int c);
     return u_adm.u_pal_adm_chk.held[c] + die_credits[c];
   endfunction
@@ -749,7 +754,34 @@ module tb;
     check(u_adm.u_pal_adm_chk.n_free_grant > 0, "no free met a grant of its class");
     check(u_adm.u_pal_adm_chk.n_free_min > 0, "no free met a minimum write of its class");
     check(u_adm.u_pal_adm_chk.n_grant_min > 0, "no grant met a minimum write");
+
+    $display("adm: alpha writes under traffic, classes above their minimums");
     free_delay = 40;
+    gap_rate = 0;
+    pk_rate = 5;
+    for (int c = 0; c < CLASSES; c++) begin
+      src_rate[c] = 100;
+      src_uncredited[c] = 1;
+      set_min(c, 8);
+    end
+    repeat (1500) begin
+      automatic int c = $urandom_range(CLASSES - 1);
+      set_alpha(c, $urandom_range(7));
+      cycles($urandom_range(3));
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      set_alpha(c, 3);
+      set_min(c, 64);
+      src_uncredited[c] = 0;
+    end
+    pk_rate = 80;
+    gap_rate = 20;
+    drain(3000);
+    settle_drops();
+    check_drained("alpha writes");
+    $display("adm: %0d grants to a class whose alpha write was in flight",
+             u_adm.u_pal_adm_chk.n_grant_alpha);
+    check(u_adm.u_pal_adm_chk.n_grant_alpha > 0, "no grant met an alpha write of its class");
 
     $display("adm: minimum of class 0 raised and lowered under a best-effort flood");
     gap_rate = 0;
