@@ -221,13 +221,17 @@ A grant of ``g`` cells to class ``c`` (``g = 1`` for a die credit,
   before the grant.
 
 At most one grant is made per cycle, and committed and the sum of ``U``
-are exact in every cycle. A cell free, and a write of MIN, ALPHA or
-CREDIT_CAP, reaches the accounting one cycle after it arrives, and is
-applied to ``U``, committed and the sum of ``U`` together in that cycle.
-A grant therefore sees every grant before it and every free and limit
-write of the cycles before the last one. A MIN change is applied to one
-class per cycle, and that class takes no grant in the cycle it is
-applied. Because a delayed free only withholds room, no grant is ever
+are exact in every cycle. A cell free reaches the accounting one cycle
+after it arrives and is applied to ``U``, committed and the sum of ``U``
+together in that cycle. A write of CREDIT_CAP limits die credits from
+the cycle after it arrives, and the alpha test uses a write of ALPHA
+from the second cycle after it arrives. A write of MIN reaches the
+accounting one cycle after it arrives and is applied to committed one
+cycle later, and its class takes no grant in either of these two cycles.
+A grant therefore sees every grant before it, every free and ALPHA or
+CREDIT_CAP write of the cycles before the last one, and every MIN write
+of the cycles before the last two. A MIN change is applied to one class
+per cycle. Because a delayed free only withholds room, no grant is ever
 made that the exact rule would refuse. A raised MIN never takes cells that other
 classes hold. It takes effect as shared cells drain, because a class
 within its minimum needs only the sum of ``U`` to stay within 2,048. A
@@ -1213,9 +1217,10 @@ order.
        beat is held with ``s_axis_tready`` low) and the credit is issued,
        so a stream of requests cannot starve die credits.
    * - Grant and cell free, grant and MIN write
-     - The grant sees every free and limit write that arrived two or more
-       cycles earlier. Within one cycle the order is free, and no grant
-       takes committed past 2,048.
+     - The grant sees every free and ALPHA or CREDIT_CAP write that
+       arrived two or more cycles earlier, and every MIN write that
+       arrived three or more cycles earlier. Within one cycle the order is
+       free, and no grant takes committed past 2,048.
    * - Ack walk during a rewind
      - Independent. The walk frees flits before ``oldest``, and the
        replay starts at or after ``oldest``.

@@ -132,11 +132,10 @@ module pal_adm (
   wire req_hold;
   wire credit_turn;
   wire req_ok;
-  wire req_take;
+  wire req_ready;
   wire [PAL_LOSSLESS-1:0] cred_avail;
   wire [PAL_CLASSES-1:0] cred_avail_all = {{BE_CLASSES{1'b0}}, cred_avail};
   wire use_valid;
-  reg ret_valid;
 
   // Store write port
   wire wr_valid;
@@ -155,22 +154,34 @@ module pal_adm (
 
   assign req_valid = beat_go && ((beat_lossless && !credited) || be_first);
   assign wr_valid = beat_go && (credited || ((beat_lossless || be_first) && req_ok) || be_pass);
-  assign req_take = req_valid && req_ok && (!beat_lossless || wr_ready);
+  assign req_ready = req_valid && (!beat_lossless || wr_ready);
   // Spend the credit on the write's own terms, since a credited beat never
   // waits for a grant and the answer to a request is late in the cycle
   assign use_valid = credited && beat_go && wr_ready;
   assign beat_ready = beat_go && (wr_fire || (!beat_lossless &&
       ((be_first && !req_ok) || (beat_state == BE_DROP) || (beat_state == BE_CUT))));
 
+  // Return the reservation at the last written beat. A one-cell packet
+  // returns at its first beat, and only when it is granted, so the
+  // accounting takes the two cases apart and the answer enters last.
+  wire ret_pass = beat_go && be_pass && wr_ready && beat_last;
+  wire ret_first = beat_go && be_first && wr_ready && beat_last;
+
+  // Grant and return as they happen, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire req_take = req_ready && req_ok;
+  wire ret_valid = ret_pass || (ret_first && req_ok);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Cut the packet at its reservation
-  wire [           UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
-  wire                     rest_zero = rest_now == {UW{1'b0}};
-  wire                     beat_eop = beat_last || (!beat_lossless && rest_zero);
+  wire [UW-1:0] rest_now = be_first ? be_max_less : beat_rest;
+  wire rest_zero = rest_now == {UW{1'b0}};
+  wire beat_eop = beat_last || (!beat_lossless && rest_zero);
 
   // Form the reservation left in each best-effort class, and the count after
   // one more cell, before the beat's class is decoded
   wire [BE_CLASSES*UW-1:0] class_rest;
-  wire [           UW-1:0] class_rest_less                                       [0:BE_CLASSES-1];
+  wire [UW-1:0] class_rest_less[0:BE_CLASSES-1];
   genvar r;
   generate
     for (r = 0; r < BE_CLASSES; r = r + 1) begin : g_rest
@@ -194,11 +205,12 @@ module pal_adm (
       .req_hold        (req_hold),
       .credit_turn     (credit_turn),
       .req_ok          (req_ok),
-      .req_take        (req_take),
+      .req_ready       (req_ready),
       .use_valid       (use_valid),
       .use_class       (beat_class),
       .cred_avail      (cred_avail),
-      .ret_valid       (ret_valid),
+      .ret_pass        (ret_pass),
+      .ret_first       (ret_first),
       .ret_amount      (class_rest),
       .rp_free_valid   (rp_free_valid),
       .rp_free_class   (rp_free_class),
@@ -207,6 +219,7 @@ module pal_adm (
       .die_credit_valid(die_credit_valid),
       .die_credit_class(die_credit_class)
   );
+
 
   // Track best-effort packets
   integer            b;
@@ -220,7 +233,6 @@ module pal_adm (
     rest_next  = beat_rest;
     drop_now   = 1'b0;
     cut_now    = 1'b0;
-    ret_valid  = 1'b0;
     if (beat_go && !beat_lossless) begin
       case (beat_state)
         BE_IDLE: begin
@@ -233,7 +245,6 @@ module pal_adm (
           end else begin
             rest_next = class_rest_less[be_index];
             if (beat_last) begin
-              ret_valid  = 1'b1;
               state_next = BE_IDLE;
             end else if (rest_zero) begin
               cut_now    = 1'b1;
@@ -247,7 +258,6 @@ module pal_adm (
           if (wr_ready) begin
             rest_next = class_rest_less[be_index];
             if (beat_last) begin
-              ret_valid  = 1'b1;
               state_next = BE_IDLE;
             end else if (rest_zero) begin
               cut_now    = 1'b1;

@@ -14,11 +14,12 @@ module pal_adm_acct (
     req_hold,
     credit_turn,
     req_ok,
-    req_take,
+    req_ready,
     use_valid,
     use_class,
     cred_avail,
-    ret_valid,
+    ret_pass,
+    ret_first,
     ret_amount,
     rp_free_valid,
     rp_free_class,
@@ -49,11 +50,12 @@ module pal_adm_acct (
   output wire req_hold;
   output reg credit_turn;
   output wire req_ok;
-  input wire req_take;
+  input wire req_ready;
   input wire use_valid;
   input wire [PAL_CLASS_W-1:0] use_class;
   output wire [PAL_LOSSLESS-1:0] cred_avail;
-  input wire ret_valid;
+  input wire ret_pass;
+  input wire ret_first;
   input wire [(PAL_CLASSES-PAL_LOSSLESS)*PAL_COUNT_W-1:0] ret_amount;
   input wire [RP_FREES-1:0] rp_free_valid;
   input wire [PAL_CLASS_W-1:0] rp_free_class;
@@ -91,6 +93,24 @@ module pal_adm_acct (
     end
   endfunction
 
+  // Compare the free pool with a count in two halves, so a test on the
+  // grant path is not one long carry chain
+  localparam HW = (TW - 1) / 2;
+  function pool_covers;
+    input [TW-1:0] pool;
+    input [TW-2:0] value;
+    input strict;
+    reg hi_gt;
+    reg hi_eq;
+    reg lo_ok;
+    begin
+      hi_gt = pool[TW-2:HW] > value[TW-2:HW];
+      hi_eq = pool[TW-2:HW] == value[TW-2:HW];
+      lo_ok = strict ? (pool[HW-1:0] > value[HW-1:0]) : (pool[HW-1:0] >= value[HW-1:0]);
+      pool_covers = !pool[TW-1] && (hi_gt || (hi_eq && lo_ok));
+    end
+  endfunction
+
   // Accounting state
   reg [UW-1:0] usage[0:PAL_CLASSES-1];
   reg [OW-1:0] over[0:PAL_CLASSES-1];
@@ -102,6 +122,7 @@ module pal_adm_acct (
   reg [TW-1:0] free_pool;
 
   genvar g;
+  genvar k;
   integer c;
 
   // Frees, minimums, alphas and credit caps are registered at the ports and
@@ -220,7 +241,7 @@ module pal_adm_acct (
   wire [PAL_CLASSES-1:0] take_ok;
   generate
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_test
-      assign share_ok[g]   = $signed(free_pool) > $signed({{(TW - NW) {1'b0}}, need[g]});
+      assign share_ok[g]   = pool_covers(free_pool, need[g], 1'b1);
       assign within_one[g] = over[g][OW-1];
       assign take_ok[g]    = within_one[g] ? sum_room : pool_pos;
     end
@@ -238,7 +259,7 @@ module pal_adm_acct (
       wire be_within = over_be[OW] || (over_be == {(OW + 1) {1'b0}});
       wire [  TW:0] fit_left = {free_pool[TW-1], free_pool} -
           {{(TW - OW + 1) {class_over[OW-1]}}, class_over} - {{(TW - UW + 1) {1'b0}}, be_max};
-      wire fit_all = $signed(free_pool) >= $signed({{(TW - UW) {1'b0}}, be_max});
+      wire fit_all = pool_covers(free_pool, {{(TW - 1 - UW) {1'b0}}, be_max}, 1'b0);
       wire be_fit = class_over[OW-1] ? !fit_left[TW] : fit_all;
       assign be_ok[g] = be_within ? sum_be_room : (be_fit && share_ok[CLS]);
     end
@@ -404,13 +425,25 @@ module pal_adm_acct (
   end
   wire drop_b = |(free_drop_one & pk_drop_hot);
 
-  // Grant and return events of this cycle. A best-effort packet of one
-  // cell takes its reservation and returns all but one cell at once, so it
-  // counts as a single cell.
-  wire req_big = req_take && req_be && !ret_valid;
-  wire req_one = req_take && (!req_be || ret_valid);
-  wire req_ret = ret_valid && !req_take;
-  wire req_changes = req_big || req_one || req_ret;
+  // Grant and return events of this cycle, formed for both answers to the
+  // request (index 1 when granted), so the answer comes last and only picks
+  // between finished selects. A best-effort packet of one cell takes its
+  // reservation and returns all but one cell at once, so it counts as a
+  // single cell.
+  wire [1:0] req_big;
+  wire [1:0] req_one;
+  wire [1:0] req_ret;
+  wire [1:0] req_changes;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_answer
+      wire take = req_ready && (k == 1);
+      wire back = ret_pass || (ret_first && (k == 1));
+      assign req_big[k] = take && req_be && !back;
+      assign req_one[k] = take && (!req_be || back);
+      assign req_ret[k] = back && !take;
+      assign req_changes[k] = req_big[k] || req_one[k] || req_ret[k];
+    end
+  endgenerate
   wire req_rise = freed_pos[req_class];
   wire die_rise = |(die_pick & freed_pos[PAL_LOSSLESS-1:0]);
   wire die_less = die_found && die_rise;
@@ -459,19 +492,44 @@ module pal_adm_acct (
   // Pick the totals. A die credit is issued only in a cycle without a
   // request, so it meets a return or nothing. The events are exclusive and
   // pick with an AND-OR, which keeps the adders ahead of the late select.
-  wire ret_less = req_ret && die_less;
-  wire ret_keep = req_ret && !die_less;
-  wire step_less = req_one ? req_rise : (!req_big && !req_ret && die_less);
-  wire step_base = !req_big && !req_ret && !step_less;
-  wire sum_step = req_one || (!req_big && !req_ret && die_found);
-  wire sum_keep = !req_big && !req_ret && !sum_step;
-  wire ret_sum_more = req_ret && die_found;
-  wire ret_sum_keep = req_ret && !die_found;
+  localparam SELS = 10;
+  wire [SELS-1:0] total_sel[0:1];
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_total_sel
+      wire idle = !req_big[k] && !req_ret[k];
+      wire step_less = req_one[k] ? req_rise : (idle && die_less);
+      wire sum_step = req_one[k] || (idle && die_found);
+      assign total_sel[k] = {
+        req_big[k],
+        req_ret[k] && die_less,
+        req_ret[k] && !die_less,
+        step_less,
+        idle && !step_less,
+        req_big[k],
+        req_ret[k] && die_found,
+        req_ret[k] && !die_found,
+        sum_step,
+        idle && !sum_step
+      };
+    end
+  endgenerate
 
-  wire [TW-1:0] pool_next = (pool_big[be_pick] & {TW{req_big}}) |
+  wire [SELS-1:0] sel = req_ok ? total_sel[1] : total_sel[0];
+  wire big_sel = sel[9];
+  wire ret_less = sel[8];
+  wire ret_keep = sel[7];
+  wire step_less = sel[6];
+  wire step_base = sel[5];
+  wire sum_big_sel = sel[4];
+  wire ret_sum_more = sel[3];
+  wire ret_sum_keep = sel[2];
+  wire sum_step = sel[1];
+  wire sum_keep = sel[0];
+
+  wire [TW-1:0] pool_next = (pool_big[be_pick] & {TW{big_sel}}) |
       (pool_ret_less[be_pick] & {TW{ret_less}}) | (pool_ret[be_pick] & {TW{ret_keep}}) |
       (pool_less & {TW{step_less}}) | (pool_base & {TW{step_base}});
-  wire [UW-1:0] sum_next = (sum_big & {UW{req_big}}) |
+  wire [UW-1:0] sum_next = (sum_big & {UW{sum_big_sel}}) |
       (sum_ret_more[be_pick] & {UW{ret_sum_more}}) | (sum_ret[be_pick] & {UW{ret_sum_keep}}) |
       (sum_more & {UW{sum_step}}) | (sum_base & {UW{sum_keep}});
 
@@ -492,7 +550,7 @@ module pal_adm_acct (
     for (g = 0; g < PAL_CLASSES; g = g + 1) begin : g_class
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
       wire min_here = min_apply[g];
-      wire req_here = req_changes && (req_class == cls);
+      wire class_here = req_class == cls;
       wire [PAL_ALPHA_W-1:0] alpha = alpha_s1[g];
       wire [OW-1:0] over_one = over_freed[g] + {{UW{1'b0}}, 1'b1};
       wire [UW-1:0] usage_one = usage_freed[g] + {{(UW - 1) {1'b0}}, 1'b1};
@@ -504,8 +562,11 @@ module pal_adm_acct (
       wire [UW-1:0] pos_next = over_next[OW-1] ? {UW{1'b0}} : over_next[UW-1:0];
 
       if (g < PAL_LOSSLESS) begin : g_lossless
-        wire one_here = !min_here && ((die_found && die_pick[g]) || (req_here && req_one));
-        wire keep_here = !min_here && !one_here;
+        wire die_here = die_found && die_pick[g];
+        wire one_if_ok = !min_here && (die_here || (class_here && req_one[1]));
+        wire one_if_no = !min_here && (die_here || (class_here && req_one[0]));
+        wire one_here = req_ok ? one_if_ok : one_if_no;
+        wire keep_here = req_ok ? (!min_here && !one_if_ok) : (!min_here && !one_if_no);
 
         assign over_next = (over_staged & {OW{min_here}}) | (over_one & {OW{one_here}}) |
             (over_freed[g] & {OW{keep_here}});
@@ -521,10 +582,11 @@ module pal_adm_acct (
         wire [NW-1:0] need_big = need_of(over_big, alpha);
         wire [NW-1:0] need_ret = need_of(over_ret, alpha);
 
-        wire big_here = !min_here && req_here && req_big;
-        wire ret_here = !min_here && req_here && req_ret;
-        wire one_here = !min_here && req_here && req_one;
-        wire keep_here = !min_here && !big_here && !ret_here && !one_here;
+        wire take_here = !min_here && class_here;
+        wire big_here = take_here && (req_ok ? req_big[1] : req_big[0]);
+        wire ret_here = take_here && (req_ok ? req_ret[1] : req_ret[0]);
+        wire one_here = take_here && (req_ok ? req_one[1] : req_one[0]);
+        wire keep_here = !min_here && !(class_here && (req_ok ? req_changes[1] : req_changes[0]));
 
         assign over_next = (over_staged & {OW{min_here}}) | (over_big & {OW{big_here}}) |
             (over_ret & {OW{ret_here}}) | (over_one & {OW{one_here}}) |
