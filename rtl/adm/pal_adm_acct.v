@@ -492,6 +492,16 @@ module pal_adm_acct (
   // Pick the totals. A die credit is issued only in a cycle without a
   // request, so it meets a return or nothing. The events are exclusive and
   // pick with an AND-OR, which keeps the adders ahead of the late select.
+  localparam SEL_BIG = 9;
+  localparam SEL_RET_LESS = 8;
+  localparam SEL_RET_KEEP = 7;
+  localparam SEL_STEP_LESS = 6;
+  localparam SEL_STEP_BASE = 5;
+  localparam SEL_SUM_BIG = 4;
+  localparam SEL_SUM_RET_MORE = 3;
+  localparam SEL_SUM_RET_KEEP = 2;
+  localparam SEL_SUM_STEP = 1;
+  localparam SEL_SUM_KEEP = 0;
   localparam SELS = 10;
   wire [SELS-1:0] total_sel[0:1];
   generate
@@ -514,17 +524,21 @@ module pal_adm_acct (
     end
   endgenerate
 
-  wire [SELS-1:0] sel = req_ok ? total_sel[1] : total_sel[0];
-  wire big_sel = sel[9];
-  wire ret_less = sel[8];
-  wire ret_keep = sel[7];
-  wire step_less = sel[6];
-  wire step_base = sel[5];
-  wire sum_big_sel = sel[4];
-  wire ret_sum_more = sel[3];
-  wire ret_sum_keep = sel[2];
-  wire sum_step = sel[1];
-  wire sum_keep = sel[0];
+  // Pick by a grant that is known in every cycle. With no request both
+  // answers give the same selects, and the request's class and answer may
+  // still be unknown after reset in a gate-level run.
+  wire granted = req_valid && req_ok;
+  wire [SELS-1:0] sel = granted ? total_sel[1] : total_sel[0];
+  wire big_sel = sel[SEL_BIG];
+  wire ret_less = sel[SEL_RET_LESS];
+  wire ret_keep = sel[SEL_RET_KEEP];
+  wire step_less = sel[SEL_STEP_LESS];
+  wire step_base = sel[SEL_STEP_BASE];
+  wire sum_big_sel = sel[SEL_SUM_BIG];
+  wire ret_sum_more = sel[SEL_SUM_RET_MORE];
+  wire ret_sum_keep = sel[SEL_SUM_RET_KEEP];
+  wire sum_step = sel[SEL_SUM_STEP];
+  wire sum_keep = sel[SEL_SUM_KEEP];
 
   wire [TW-1:0] pool_next = (pool_big[be_pick] & {TW{big_sel}}) |
       (pool_ret_less[be_pick] & {TW{ret_less}}) | (pool_ret[be_pick] & {TW{ret_keep}}) |
@@ -565,8 +579,8 @@ module pal_adm_acct (
         wire die_here = die_found && die_pick[g];
         wire one_if_ok = !min_here && (die_here || (class_here && req_one[1]));
         wire one_if_no = !min_here && (die_here || (class_here && req_one[0]));
-        wire one_here = req_ok ? one_if_ok : one_if_no;
-        wire keep_here = req_ok ? (!min_here && !one_if_ok) : (!min_here && !one_if_no);
+        wire one_here = granted ? one_if_ok : one_if_no;
+        wire keep_here = granted ? (!min_here && !one_if_ok) : (!min_here && !one_if_no);
 
         assign over_next = (over_staged & {OW{min_here}}) | (over_one & {OW{one_here}}) |
             (over_freed[g] & {OW{keep_here}});
@@ -583,10 +597,10 @@ module pal_adm_acct (
         wire [NW-1:0] need_ret = need_of(over_ret, alpha);
 
         wire take_here = !min_here && class_here;
-        wire big_here = take_here && (req_ok ? req_big[1] : req_big[0]);
-        wire ret_here = take_here && (req_ok ? req_ret[1] : req_ret[0]);
-        wire one_here = take_here && (req_ok ? req_one[1] : req_one[0]);
-        wire keep_here = !min_here && !(class_here && (req_ok ? req_changes[1] : req_changes[0]));
+        wire big_here = take_here && (granted ? req_big[1] : req_big[0]);
+        wire ret_here = take_here && (granted ? req_ret[1] : req_ret[0]);
+        wire one_here = take_here && (granted ? req_one[1] : req_one[0]);
+        wire keep_here = !min_here && !(class_here && (granted ? req_changes[1] : req_changes[0]));
 
         assign over_next = (over_staged & {OW{min_here}}) | (over_big & {OW{big_here}}) |
             (over_ret & {OW{ret_here}}) | (over_one & {OW{one_here}}) |
