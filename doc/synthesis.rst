@@ -238,8 +238,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree (144,912 cells,
-25,946 registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree (146,876 cells,
+26,064 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -297,33 +297,59 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 4
+     - 41
    * - Worst path slack before buffering
-     - -224.7
+     - -216.0
    * - Total negative slack before buffering
-     - -1,883.2
+     - -976.7
    * - Cells
-     - 144,912
+     - 146,876
    * - Registers
-     - 25,946
+     - 26,064
    * - Cell area
-     - 89,043.1
+     - 89,152.4
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-The worst path of the full design runs from a class's usage register
-through the minimum-gap and pool sums of the admission accounting to the
-free-pool register (``u_adm.u_acct``). It meets the clock by the estimate
-with 4 ps to spare. The figure moves by tens of ps between runs on nearly
-the same RTL (+27, +94 and +4 ps on the last three revisions), because
-synthesis restructures the larger design differently each time, although
-the admission unit itself was not edited. Laid out alone, the unit meets
-timing with 274 ps of setup slack.
+By the estimate, the worst path of the full design runs between two
+class-length registers of the transmit cell queue (``u_adm.u_queue``). The
+admission accounting's paths are not among the four latest paths between
+registers that the estimate lists, the last of which has 115 ps of slack.
+Before buffering, the paths below miss the clock:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Slack
+     - Path
+   * - -216.0
+     - Replay controller, ``next_seq`` to ``rp_rpl_valid`` (``u_rpl``)
+   * - -97.4
+     - Admission accounting, from a class's free count through the free-pool
+       sum to the free-pool register (``u_adm.u_acct``)
+
+The admission accounting no longer limits the estimate. Its pool sums were
+the worst path at +4 ps by the estimate and -224.7 ps before buffering, and
+were restructured for timing: a MIN change is staged one cycle ahead with
+its pool change formed from flops, the frees and alphas are registered at
+the unit's ports, and the totals are formed for both answers to a grant
+request, which picks between them last. The figures still move by tens
+of ps between runs on nearly the same RTL, because synthesis restructures
+the design differently each time. On the last five revisions of this
+restructuring, the accounting's worst path before buffering lay between
+-41 and -270 ps, and the estimate of the whole design between +9 and
++66 ps.
 
 Synthesis of each unit alone (``make synth-units``), on the RTL in this
-tree.
+tree. The adm row was measured again with ``make synth-adm`` after the
+accounting was restructured. Its worst path by the estimate runs from the
+packet limit in the accounting through the grant test to a bank's
+next-free candidate in the cell store, and its worst path before
+buffering lies in the cell queue (``u_queue``). The accounting's own worst
+path before buffering has 62.2 ps of slack.
 
 .. list-table::
    :header-rows: 1
@@ -336,10 +362,10 @@ tree.
      - Macros
      - Result
    * - adm
-     - 35
-     - -203.5
-     - 47,249
-     - 51,364.6
+     - 41
+     - -175.2
+     - 48,799
+     - 51,554.1
      - 20
      - PASS
    * - pack
@@ -386,7 +412,8 @@ tree.
      - PASS
 
 Layout of each unit (``make pnr``), measured on the RTL in this tree with
-the constraints and settings in ``syn/``. Cells are the standard cells
+the constraints and settings in ``syn/``. The adm row was measured again
+with ``make pnr-adm`` after the accounting was restructured. Cells are the standard cells
 after layout, buffers and tap cells included. Every routed netlist was
 proved equal to its RTL. The admission unit is laid out at 25% core
 utilization and the others at 40% (``syn/config.mk``), because the
@@ -407,12 +434,12 @@ admission unit's register files congest routing: global routing fails at
      - Equivalence
      - Result
    * - adm
-     - 83,858
+     - 86,545
      - 20
-     - 211,847
-     - 274.3
-     - 14.4
-     - 68,470 of 68,470
+     - 212,611
+     - 235.4
+     - 8.0
+     - 73,653 of 73,653
      - 0
      - Equal
      - PASS
