@@ -904,9 +904,10 @@ in a register read as zero.
 A write takes effect at the clock edge that ends its access phase, and
 the new value is used by the hardware from the next cycle on. The
 exceptions are RX_ALLOC and CREDIT_LIMIT, which the link uses only as
-sampled on entry to INIT. A read returns the value at the start or at the
-end of the setup cycle, which is free, so a register that hardware
-changes in that cycle may read either way.
+sampled on entry to INIT, and MIN, ALPHA and CREDIT_CAP, which admission
+takes with the delays that the admission rule gives. A read returns the
+value at the start or at the end of the setup cycle, which is free, so a
+register that hardware changes in that cycle may read either way.
 
 Global registers
 ~~~~~~~~~~~~~~~~
