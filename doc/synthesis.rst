@@ -317,7 +317,8 @@ By the estimate, the worst path of the full design runs between two
 class-length registers of the transmit cell queue (``u_adm.u_queue``). The
 admission accounting's paths are not among the four latest paths between
 registers that the estimate lists, the last of which has 115 ps of slack.
-Before buffering, the paths below miss the clock:
+Before buffering, two units have paths that miss the clock, and their worst
+paths are these:
 
 .. list-table::
    :header-rows: 1
