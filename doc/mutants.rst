@@ -57,7 +57,8 @@ as follows.
      - Equivalent. Each of the four lane terms adds 6 more, and 24 is 0
        modulo 8 in the 3-bit sum. Proved with
        ``eqy -f formal/mutants/m15.eqy -d build/eqy/m15`` after
-       ``make mutants`` (about six minutes, not run in CI).
+       ``make mutants`` (not run in CI). On the accounting as restructured
+       for timing the proof passed in about 13 minutes.
    * - 20
      - Waived. It changes the cell number offered while no bank can take a
        write. The store's contract leaves ``wr_cell`` undefined while
@@ -71,3 +72,9 @@ as follows.
      - Equivalent. The line takes the smaller of ``over_pos`` and the
        zero-extended free count, and when the two are equal both arms give
        the same value.
+   * - 24, 30
+     - Their lines were removed when the admission accounting was
+       restructured for timing, so both rows left the table. Rows 33 and
+       34 were drawn in their place from the admission unit's data lines,
+       which keeps 15 control and 15 data rows. Both are killed by
+       ``unit-adm``.

@@ -1,5 +1,5 @@
 # Equivalence of mutant 15 of dv/mutants.tsv with the admission accounting.
-# Run after `make mutants` has written the mutated copy under build/mutants/m15:
+# Run after `make mutants` has written the mutated copy under build/mutants/rtl-m15:
 #   eqy -f formal/mutants/m15.eqy -d build/eqy/m15
 
 [gold]
@@ -7,7 +7,7 @@ read_verilog -sv -I rtl/include rtl/adm/pal_adm_acct.v rtl/common/pal_rr_arb.v r
 prep -top pal_adm_acct
 
 [gate]
-read_verilog -sv -I rtl/include build/mutants/m15/rtl/adm/pal_adm_acct.v rtl/common/pal_rr_arb.v rtl/common/pal_ffs.v
+read_verilog -sv -I rtl/include build/mutants/rtl-m15/rtl/adm/pal_adm_acct.v rtl/common/pal_rr_arb.v rtl/common/pal_ffs.v
 prep -top pal_adm_acct
 
 [strategy sby]
