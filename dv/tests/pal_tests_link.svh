@@ -1,21 +1,158 @@
 // Link state tests: retrain, reset, re-init, link loss and FAILED
 
-// Software retrain in mid-traffic
+// Software retrains over a sweep of training lengths, by A, by B and by
+// both, in mid-traffic and in mid-replay
 class pal_test_retrain extends pal_test_base;
+  int lengths[$];
+  int runs;
+  int retrain_count[SIDES];
+  int worst[SIDES];
+  string worst_run[SIDES];
+  int worst_by_length[int][SIDES];
+
   function new(string name, pal_env env);
     super.new(name, env);
-    need = '{CP_RETRAIN};
+    need = '{CP_RETRAIN, CP_RETRAIN_IN_REPLAY};
+    lengths = '{1, 2, 3, 4, 5, 8, 9, 16, 100, 2000};
   endfunction
 
+  function string requester_name(int who);
+    return who == 2 ? "A and B" : env.side_name[who];
+  endfunction
+
+  // Damage one data flit each way and wait until both sides replay
+  task start_replays(string label);
+    longint start;
+    void'(inject(0, ERR_FLIP, PICK_DATA, 1));
+    void'(inject(1, ERR_FLIP, PICK_DATA, 1));
+    start = now();
+    while (!(env.model[0].in_replay && env.model[1].in_replay) && now() - start < 1000) cycles(1);
+    if (!(env.model[0].in_replay && env.model[1].in_replay))
+      fail($sformatf("%s: A and B not replaying together within 1000 cycles", label));
+  endtask
+
+  // First data flit of side s after link-up: it must start the replay from
+  // oldest, within RELINK_MAX cycles
+  task time_replay(int s, string label, int count_up, bit [PAL_SEQ_W-1:0] oldest_up,
+                   bit [PAL_SEQ_W-1:0] next_up, output int latency, output string note);
+    pal_phy_channel chan;
+    bit [PAL_SEQ_W-1:0] seq;
+    chan = env.chan;
+    latency = -1;
+    while (chan.data_start_count[s] == count_up && now() < chan.linkup_cycle + 200) cycles(1);
+    if (chan.data_start_count[s] == count_up) begin
+      note = "no data flit";
+      fail($sformatf("%s: %s sent no data flit within 200 cycles of link-up", label,
+                     env.side_name[s]));
+      return;
+    end
+    latency = int'(chan.data_start_cycle[s] - chan.linkup_cycle);
+    seq = chan.data_start_header[s][PAL_SEQ_W-1:0];
+    note = $sformatf("%s %0d cycles (seq %0d, oldest %0d)", env.side_name[s], latency, seq,
+                     oldest_up);
+    if (next_up == oldest_up)
+      fail($sformatf("%s: %s had nothing unacked at link-up, so no replay was timed", label,
+                     env.side_name[s]));
+    // The model takes an ack at the port a few cycles before the bridge
+    // does, so a replayed flit just behind oldest may still leave first
+    else if (PAL_SEQ_W'(oldest_up - seq) > PAL_WINDOW_MAX + PAL_HEADROOM)
+      fail($sformatf("%s: %s sent flit %0d first after link-up, ahead of the replay from %0d",
+                     label, env.side_name[s], seq, oldest_up));
+    if (latency > RELINK_MAX)
+      fail($sformatf("%s: %s first replayed flit %0d cycles after link-up, limit %0d", label,
+                     env.side_name[s], latency, RELINK_MAX));
+  endtask
+
+  task one_retrain(bit replay, int who, int length);
+    string label;
+    string note[SIDES];
+    bit replaying[SIDES];
+    bit [PAL_SEQ_W-1:0] oldest_up[SIDES];
+    bit [PAL_SEQ_W-1:0] next_up[SIDES];
+    int count_up[SIDES];
+    int latency[SIDES];
+    int retrains_before;
+    longint up_before;
+    longint start;
+    pal_phy_channel chan;
+    chan = env.chan;
+    runs++;
+    label = $sformatf("run %0d, %s, requested by %s, training %0d", runs,
+                      replay ? "in a replay" : "in traffic", requester_name(who), length);
+    if (replay) start_replays(label);
+
+    // Request, by software on one side or on both in the same cycle
+    chan.train_time = length;
+    retrains_before = chan.retrains;
+    up_before = chan.linkup_cycle;
+    fork
+      if (who != 1) env.apb[0].write(PAL_REG_CTRL, 1 << PAL_CTRL_RETRAIN_BIT);
+      if (who != 0) env.apb[1].write(PAL_REG_CTRL, 1 << PAL_CTRL_RETRAIN_BIT);
+    join
+
+    // Note the sender state at training start and at link-up
+    start = now();
+    while (chan.retrains == retrains_before && now() - start < 200) cycles(1);
+    if (chan.retrains == retrains_before) begin
+      fail($sformatf("%s: the PHY saw no retrain request within 200 cycles", label));
+      return;
+    end
+    for (int s = 0; s < SIDES; s++) replaying[s] = env.model[s].in_replay;
+    while (chan.linkup_cycle == up_before) cycles(1);
+    for (int s = 0; s < SIDES; s++) begin
+      oldest_up[s] = env.model[s].tx_oldest;
+      next_up[s] = env.model[s].tx_next;
+      count_up[s] = chan.data_start_count[s];
+    end
+
+    // Time the first replayed flit at both bridges
+    fork
+      time_replay(0, label, count_up[0], oldest_up[0], next_up[0], latency[0], note[0]);
+      time_replay(1, label, count_up[1], oldest_up[1], next_up[1], latency[1], note[1]);
+    join
+    progress($sformatf("%s: %s, %s, replaying at the request A %0d B %0d", label, note[0], note[1],
+                       replaying[0], replaying[1]));
+    if (replay && !(replaying[0] && replaying[1]))
+      fail($sformatf("%s: the retrain did not start in a replay at both bridges", label));
+    for (int s = 0; s < SIDES; s++) begin
+      if (!worst_by_length.exists(length)) worst_by_length[length] = '{-1, -1};
+      if (latency[s] > worst_by_length[length][s]) worst_by_length[length][s] = latency[s];
+      if (latency[s] > worst[s]) begin
+        worst[s] = latency[s];
+        worst_run[s] = label;
+      end
+    end
+
+    // One retrain, counted once at each bridge
+    cycles(400);
+    if (chan.retrains != retrains_before + 1)
+      fail($sformatf("%s: %0d retrains by the PHY, expected 1", label,
+                     chan.retrains - retrains_before));
+    for (int s = 0; s < SIDES; s++) begin
+      int value;
+      env.apb[s].read_counter(PAL_CNT_RETRAIN, value);
+      if (value != retrain_count[s] + 1)
+        fail($sformatf("%s: %s RETRAIN counter %0d, expected %0d", label, env.side_name[s], value,
+                       retrain_count[s] + 1));
+      retrain_count[s] = value;
+    end
+  endtask
+
   virtual task body();
-    int value;
     load(0, 100, 6);
     load(1, 100, 6);
     cycles(3000);
-    retrain_by_software(0, 2000);
-    cycles(3000);
-    env.apb[0].read_counter(PAL_CNT_RETRAIN, value);
-    if (value != 1) fail($sformatf("A RETRAIN counter %0d, expected 1", value));
+    worst = '{-1, -1};
+    retrain_count = '{0, 0};
+    for (int replay = 0; replay < 2; replay++)
+      for (int who = 0; who < 3; who++) foreach (lengths[i]) one_retrain(replay, who, lengths[i]);
+    foreach (lengths[i])
+      progress($sformatf("training %0d: worst first replayed flit A %0d, B %0d cycles after link-up",
+                         lengths[i], worst_by_length[lengths[i]][0],
+                         worst_by_length[lengths[i]][1]));
+    for (int s = 0; s < SIDES; s++)
+      progress($sformatf("worst first replayed flit at %s: %0d cycles after link-up (limit %0d), %s",
+                         env.side_name[s], worst[s], RELINK_MAX, worst_run[s]));
     drain();
   endtask
 endclass
