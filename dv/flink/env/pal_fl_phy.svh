@@ -85,6 +85,7 @@ class fl_phy;
   longint first_data_after_up[2];
   longint first_replay_after_up[2];
   bit first_after_up_replay[2];
+  bit [9:0] first_seq_after_up[2];
   int seen_seq[2][1024];
   int snak_first[2][1024];
   bit [9:0] tx_next[2];
@@ -246,6 +247,7 @@ class fl_phy;
       if (first_data_after_up[d] < 0 && start >= linkup_cycle) begin
         first_data_after_up[d]   = start;
         first_after_up_replay[d] = cur_replay[d];
+        first_seq_after_up[d]    = h.seq;
       end
       if (first_replay_after_up[d] < 0 && start >= linkup_cycle && cur_replay[d])
         first_replay_after_up[d] = start;

@@ -191,60 +191,115 @@ class fl_test_latency extends fl_test;
   endtask
 endclass
 
-// Retrains of up to 2000 cycles under load, by request and by link loss
+// Retrains under load over a sweep of training lengths, requested by A, by
+// B and by both, and by link loss
 class fl_test_retrain extends fl_test;
+  int lengths[$];
+  int runs;
+  int worst;
+  string worst_run;
+
   function new(fl_env env, string name);
     super.new(env, name);
+    lengths = '{1, 2, 3, 4, 5, 8, 9, 16, 100, 2000};
   endfunction
 
+  function string cause_name(int cause);
+    case (cause)
+      0: return "requested by A";
+      1: return "requested by B";
+      2: return "requested by A and B";
+      default: return "link lost";
+    endcase
+  endfunction
+
+  // First flit of the go-back at side s: no new flit ahead of it, and it
+  // starts from oldest
+  function string judge_goback(int s, string label, longint up, output int latency);
+    fl_phy phy;
+    fl_side m;
+    longint seq_abs;
+    longint low;
+    longint high;
+    string note;
+    phy = env.phy;
+    m = env.model.side[s];
+    latency = int'(phy.first_replay_after_up[s] - up);
+    if (phy.first_replay_after_up[s] < 0) begin
+      env.model.fail(s, $sformatf("%s: no go-back flit within 40 cycles of link-up", label));
+      latency = 40;
+      return $sformatf("%s no go-back flit", env.model.names[s]);
+    end
+    note = $sformatf("%s go-back at %0d cycles", env.model.names[s], latency);
+    if (!phy.first_after_up_replay[s]) begin
+      note = $sformatf("%s after new flit %0d at %0d", note, phy.first_seq_after_up[s],
+                       phy.first_data_after_up[s] - up);
+      env.model.fail(s, $sformatf("%s: new flit %0d left %0d cycles after link-up, ahead of the go-back",
+                                  label, phy.first_seq_after_up[s],
+                                  phy.first_data_after_up[s] - up));
+      return note;
+    end
+
+    // An ack used in the first cycles after link-up moves the go-back up
+    seq_abs = fl_side::near(m.next_abs, phy.first_seq_after_up[s]);
+    low = m.oldest_at(up - fl_model::RPL_MARGIN);
+    high = m.oldest_at(phy.first_data_after_up[s]);
+    note = $sformatf("%s from flit %0d (oldest %0d)", note, seq_abs % 1024, low % 1024);
+    if (seq_abs < low || seq_abs > high)
+      env.model.fail(s, $sformatf("%s: go-back starts at flit %0d, oldest was %0d to %0d", label,
+                                  seq_abs % 1024, low % 1024, high % 1024));
+    if (latency > 8)
+      env.model.fail(s, $sformatf("%s: first go-back flit %0d cycles after link-up", label,
+                                  latency));
+    return note;
+  endfunction
+
+  task one_retrain(int cause, int length);
+    string label;
+    string note[2];
+    int latency[2];
+    longint up_before;
+    longint up;
+    runs++;
+    label = $sformatf("retrain %0d, %s, training %0d", runs, cause_name(cause), length);
+    env.phy.train_len = length;
+    up_before = env.phy.linkup_cycle;
+    case (cause)
+      0: env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+      1: env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+      2:
+      fork
+        env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+        env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+      join
+      default: env.phy.link_drop(length);
+    endcase
+    for (int n = 0; env.phy.linkup_cycle == up_before && n < 10000; n++) env.cycles(1);
+    up = env.phy.linkup_cycle;
+    if (up == up_before) begin
+      env.model.fail(0, $sformatf("%s: the link did not come back", label));
+      return;
+    end
+
+    // Judge both sides once the model has seen the first flits
+    env.cycles(40);
+    for (int s = 0; s < 2; s++) begin
+      note[s] = judge_goback(s, label, up, latency[s]);
+      if (latency[s] > worst) begin
+        worst = latency[s];
+        worst_run = label;
+      end
+    end
+    $display("%s: %s, %s", label, note[0], note[1]);
+    env.cycles(600);
+  endtask
+
   virtual task body();
-    int worst;
     worst = 0;
     run_for(1500);
-    for (int k = 0; k < 4; k++) begin
-      int len;
-      longint up_before;
-      len = k == 0 ? 2000 : (k == 1 ? 1 : $urandom_range(2000, 10));
-      env.phy.train_len = len;
-      up_before = env.phy.linkup_cycle;
-      if (k % 2 == 0) begin
-        int s;
-        s = $urandom_range(1);
-        env.progress($sformatf("retrain requested by %s, %0d cycles", env.model.names[s], len));
-        env.apb[s].write(PAL_FL_REG_CTRL, 32'h2);
-      end else begin
-        env.progress($sformatf("link lost for %0d cycles", len));
-        env.phy.link_drop(len);
-      end
-      for (int n = 0; env.phy.linkup_cycle == up_before && n < 10000; n++) env.cycles(1);
-      env.cycles(40);
-      for (int s = 0; s < 2; s++) begin
-        int lat;
-        lat = int'(env.phy.first_replay_after_up[s] - env.phy.linkup_cycle);
-        if (env.phy.first_replay_after_up[s] < 0) begin
-          env.model.fail(s, "no replayed flit within 40 cycles of link-up");
-          lat = 40;
-        end
-        if (env.phy.first_after_up_replay[s])
-          $display(
-              "retrain %0d: %s first replayed flit %0d cycles after link-up",
-              k,
-              env.model.names[s],
-              lat
-          );
-        else
-          $display(
-              "retrain %0d: %s first replayed flit %0d cycles after link-up, after a new flit at %0d",
-              k,
-              env.model.names[s],
-              lat,
-              env.phy.first_data_after_up[s] - env.phy.linkup_cycle
-          );
-        if (lat > worst) worst = lat;
-      end
-      env.cycles(1500);
-    end
-    figure("first replayed flit after link-up", worst, 8, 1, " cycles");
+    for (int cause = 0; cause < 4; cause++) foreach (lengths[i]) one_retrain(cause, lengths[i]);
+    $display("worst first go-back flit after link-up: %0d cycles, %s", worst, worst_run);
+    figure("first go-back flit after link-up", worst, 8, 1, " cycles");
     env.drain();
   endtask
 endclass
