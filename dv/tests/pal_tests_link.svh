@@ -110,8 +110,8 @@ class pal_test_retrain extends pal_test_base;
       time_replay(0, label, count_up[0], oldest_up[0], next_up[0], latency[0], note[0]);
       time_replay(1, label, count_up[1], oldest_up[1], next_up[1], latency[1], note[1]);
     join
-    progress($sformatf("%s: %s, %s, replaying at the request A %0d B %0d", label, note[0], note[1],
-                       replaying[0], replaying[1]));
+    progress($sformatf("%s: link-up at %0d, %s, %s, replaying at the request A %0d B %0d", label,
+                       chan.linkup_cycle, note[0], note[1], replaying[0], replaying[1]));
     if (replay && !(replaying[0] && replaying[1]))
       fail($sformatf("%s: the retrain did not start in a replay at both bridges", label));
     for (int s = 0; s < SIDES; s++) begin

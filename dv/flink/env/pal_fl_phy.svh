@@ -244,12 +244,14 @@ class fl_phy;
       cur_replay[d] = h.seq != tx_next[d] && ((tx_next[d] - h.seq) & 10'h3FF) <= 128;
       if (!cur_replay[d]) tx_next[d] = h.seq + 10'd1;
       else replays[d]++;
-      if (first_data_after_up[d] < 0 && start >= linkup_cycle) begin
+      // A flit whose first beat meets the link-up edge was started at the
+      // edge that sampled the link low, before the block was back in ACTIVE
+      if (first_data_after_up[d] < 0 && start > linkup_cycle) begin
         first_data_after_up[d]   = start;
         first_after_up_replay[d] = cur_replay[d];
         first_seq_after_up[d]    = h.seq;
       end
-      if (first_replay_after_up[d] < 0 && start >= linkup_cycle && cur_replay[d])
+      if (first_replay_after_up[d] < 0 && start > linkup_cycle && cur_replay[d])
         first_replay_after_up[d] = start;
       if (h.seq == 10'd1023) cov.hit(CP_SEQ_WRAP);
     end

@@ -240,10 +240,13 @@ class fl_test_retrain extends fl_test;
       return note;
     end
 
-    // An ack used in the first cycles after link-up moves the go-back up
+    // The model keeps no history of an ack that passed next to the retrain
+    // request, because the block may or may not have used it, so the go-back
+    // may start anywhere from the last sure oldest up to the model's oldest.
+    // No flit from after link-up has reached the block yet.
     seq_abs = fl_side::near(m.next_abs, phy.first_seq_after_up[s]);
     low = m.oldest_at(up - fl_model::RPL_MARGIN);
-    high = m.oldest_at(phy.first_data_after_up[s]);
+    high = m.oldest_abs;
     note = $sformatf("%s from flit %0d (oldest %0d)", note, seq_abs % 1024, low % 1024);
     if (seq_abs < low || seq_abs > high)
       env.model.fail(s, $sformatf("%s: go-back starts at flit %0d, oldest was %0d to %0d", label,
@@ -290,7 +293,7 @@ class fl_test_retrain extends fl_test;
         worst_run = label;
       end
     end
-    $display("%s: %s, %s", label, note[0], note[1]);
+    $display("%s: link-up at %0d, %s, %s", label, up, note[0], note[1]);
     env.cycles(600);
   endtask
 
