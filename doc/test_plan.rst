@@ -315,9 +315,20 @@ Tests
        error-free figure measured in the same run. Counters equal the
        model's.
    * - ``retrain``
-     - Software retrain on A in mid-traffic, training 2,000 cycles.
-     - First data flit of each side within 8 cycles of the edge that
-       samples ``phy_link_up`` high. RETRAIN counter 1. No lossless loss.
+     - Sixty software retrains with both directions loaded, 400 cycles
+       apart. Each training length of 1, 2, 3, 4, 5, 8, 9, 16, 100 and
+       2,000 cycles is requested on A, on B and on both in the same cycle,
+       first in mid-traffic and then in mid-replay. For a replay, one data
+       flit is corrupted each way and the request is written once both
+       sides replay.
+     - At both bridges in every retrain, the first data flit after link-up
+       is the replay from the oldest unacked flit, and it leaves within 8
+       cycles of the edge that samples ``phy_link_up`` high. Each retrain
+       is one retrain of the PHY and adds one to RETRAIN at both bridges.
+       In mid-replay both sides are replaying when the PHY sees the
+       request. No lossless loss. The test prints one line per retrain,
+       the worst figure of each bridge per training length and the worst
+       of each bridge overall.
    * - ``random``
      - Twelve phases. Each draws the traffic, sink and error
        configurations of both sides with their ``dist`` spread (loads,
@@ -658,10 +669,19 @@ with the target named gives the same.
      - 75%
      - 84.2%
      - ``top-errors``
-   * - First replayed flit after link-up (A, B)
+   * - First replayed flit after link-up, worst of the 60 retrains (A, B)
      - 8 cycles
-     - 3, 3 cycles
+     - 15, 17 cycles (missed)
      - ``top-retrain``
+
+The retrain sweep of ``retrain`` was added after that run, and on the
+release RTL it fails. With 1 to 9 cycles of training, the bridge that did
+not ask sends its first replayed flit up to 17 cycles after link-up (15 at
+A, 17 at B, both with 1 cycle of training). With 1 cycle of training and a
+request written on both sides in the same cycle, one bridge took 9 cycles.
+Every retrain of 16 cycles or more meets the limit, with at most 6 cycles.
+The single retrain of 2,000 cycles that the test made before the sweep
+measured 3 cycles at both bridges.
 
 The latency test waits a random 200 to 349 cycles before each of its
 sixteen cells, so its worst case depends on the seed and the stimulus. The
@@ -717,7 +737,10 @@ or are not made:
 * The model sees an ack at the receive port a few cycles before the
   bridge applies it, so ``CP_ACK_PASSES_REPLAY`` marks an ack that passes
   the last replayed flit seen at the port, not the bridge's own replay
-  pointer.
+  pointer. For the same reason ``retrain`` accepts, as the first flit
+  after link-up, a replayed flit up to 128 numbers behind the model's
+  oldest unacked flit, which the packer took before the ack reached the
+  bridge. Only a flit ahead of that oldest fails the check.
 * The receiver model takes a beat in the cycle the channel drives it, so
   a flit whose first beat meets a fall of ``phy_link_up`` that the test
   forces counts as cut in the model, while the bridge ignores the beat

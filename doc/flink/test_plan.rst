@@ -174,7 +174,10 @@ a slack and gives it when it reports a mismatch:
   design may or may not use;
 * TIMER_REWIND, one each time ack progress falls within four cycles of a
   replay timer expiry;
-* REPLAYED, one for each replayed flit bound just before a flush;
+* REPLAYED, one for each replayed flit bound just before a flush, and one
+  at each fall of ``phy_link_up`` in ACTIVE, because a flit bound in the
+  cycle of the fall or the next does not leave and is counted again when
+  the go-back binds it;
 * TX_LOST, by the flits that the ack of a flit passing in the cycle of a
   CTRL.REINIT write releases, because the specification does not say
   whether that flit is used.
@@ -235,10 +238,14 @@ Tests
        a swept phase so that a control flit takes the boundary while it
        arrives (the plan review's finding 5).
    * - ``retrain``
-     - Four retrains under load, of 2,000 cycles, 1 cycle and two random
-       lengths up to 2,000, by CTRL.RETRAIN and by link loss; the delay
-       from each link-up to the first replayed flit on each side, and
-       whether a new flit left before it.
+     - Forty retrains under load, each 640 cycles after the last link-up.
+       Each training length of 1, 2, 3, 4, 5, 8, 9, 16, 100 and 2,000
+       cycles is requested by CTRL.RETRAIN on A, on B and on both in the
+       same cycle, and made by a link loss of that length. On each side,
+       the first data flit after link-up must be the first flit of the
+       go-back, from the oldest unacked flit, within 8 cycles of the edge
+       that samples ``phy_link_up`` high. A new flit that leaves before it
+       fails the test. One line per retrain gives both delays.
    * - ``rpl_corrupt``
      - A dropped flit whose selective replay is made uncorrectable as well;
        it is replayed again and delivered once.
@@ -367,13 +374,20 @@ fails the test. The measured values are from seed 1 on the first wired
      - at most 12 cycles
      - 7
      - ``make fltop-latency``
-   * - First replayed flit after link-up, retrains up to 2,000 cycles
-     - at most 8 cycles
-     - 7
+   * - First flit of the go-back after link-up, 40 retrains of 1 to
+       2,000 cycles
+     - at most 8 cycles, no new flit ahead of it
+     - 7, with a new flit ahead of it (fails)
      - ``make fltop-retrain``
 
 What was run
 ------------
+
+``retrain`` was changed after the runs below to require the go-back
+ahead of every new flit after link-up. On the release RTL it fails in 79
+of its 80 measurements: a new flit leaves 1 or 3 cycles after link-up,
+and the go-back follows 4 cycles later, at 5 or 7. The first flit of the
+go-back is within 8 cycles in every retrain.
 
 ``make flink-test`` passed every unit and top-level run, the top-level
 tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
@@ -402,11 +416,6 @@ Notes on the specification
 
 These cases are not failures, and the model accepts both readings:
 
-* At link-up after a retrain under load the block sends one new flit, 3
-  cycles after the edge that samples ``phy_link_up`` high, and the go-back
-  replay follows 4 cycles later. Go-back says that the replay goes ahead
-  of new flits, and Flit boundary that each boundary takes the first flit
-  that is ready.
 * Whether the ack of a flit that passes in the cycle of a CTRL.REINIT write
   is used is not stated. The block does not use it, so the flits it would
   have released count in TX_LOST.

@@ -8,7 +8,7 @@ class pal_test_retrain extends pal_test_base;
   int retrain_count[SIDES];
   int worst[SIDES];
   string worst_run[SIDES];
-  int worst_by_length[int][SIDES];
+  int worst_by_length[$][SIDES];
 
   function new(string name, pal_env env);
     super.new(name, env);
@@ -63,7 +63,7 @@ class pal_test_retrain extends pal_test_base;
                      env.side_name[s], latency, RELINK_MAX));
   endtask
 
-  task one_retrain(bit replay, int who, int length);
+  task one_retrain(bit replay, int who, int index);
     string label;
     string note[SIDES];
     bit replaying[SIDES];
@@ -74,8 +74,10 @@ class pal_test_retrain extends pal_test_base;
     int retrains_before;
     longint up_before;
     longint start;
+    int length;
     pal_phy_channel chan;
     chan = env.chan;
+    length = lengths[index];
     runs++;
     label = $sformatf("run %0d, %s, requested by %s, training %0d", runs,
                       replay ? "in a replay" : "in traffic", requester_name(who), length);
@@ -115,8 +117,7 @@ class pal_test_retrain extends pal_test_base;
     if (replay && !(replaying[0] && replaying[1]))
       fail($sformatf("%s: the retrain did not start in a replay at both bridges", label));
     for (int s = 0; s < SIDES; s++) begin
-      if (!worst_by_length.exists(length)) worst_by_length[length] = '{-1, -1};
-      if (latency[s] > worst_by_length[length][s]) worst_by_length[length][s] = latency[s];
+      if (latency[s] > worst_by_length[index][s]) worst_by_length[index][s] = latency[s];
       if (latency[s] > worst[s]) begin
         worst[s] = latency[s];
         worst_run[s] = label;
@@ -144,12 +145,12 @@ class pal_test_retrain extends pal_test_base;
     cycles(3000);
     worst = '{-1, -1};
     retrain_count = '{0, 0};
+    foreach (lengths[i]) worst_by_length.push_back('{-1, -1});
     for (int replay = 0; replay < 2; replay++)
-      for (int who = 0; who < 3; who++) foreach (lengths[i]) one_retrain(replay, who, lengths[i]);
+      for (int who = 0; who < 3; who++) foreach (lengths[i]) one_retrain(replay, who, i);
     foreach (lengths[i])
       progress($sformatf("training %0d: worst first replayed flit A %0d, B %0d cycles after link-up",
-                         lengths[i], worst_by_length[lengths[i]][0],
-                         worst_by_length[lengths[i]][1]));
+                         lengths[i], worst_by_length[i][0], worst_by_length[i][1]));
     for (int s = 0; s < SIDES; s++)
       progress($sformatf("worst first replayed flit at %s: %0d cycles after link-up (limit %0d), %s",
                          env.side_name[s], worst[s], RELINK_MAX, worst_run[s]));

@@ -292,8 +292,12 @@ class fl_model;
       m = side[s];
       if (m.in_reset) continue;
       if (!up) begin
-        if (m.state == LK_ACTIVE) retrain_entry(s, t);
-        else if (m.state == LK_INIT) m.state = LK_DOWN;
+        // A flit bound in the cycle of the fall or the next does not leave,
+        // and the go-back binds it again, so REPLAYED may count it once more
+        if (m.state == LK_ACTIVE) begin
+          m.slack_hi[PAL_FL_CNT_REPLAYED]++;
+          retrain_entry(s, t);
+        end else if (m.state == LK_INIT) m.state = LK_DOWN;
       end else if (m.state == LK_RETRAIN) begin
         // Link-up: back to ACTIVE with an uncounted go-back
         m.state = LK_ACTIVE;
