@@ -31,8 +31,8 @@ class pal_test_retrain extends pal_test_base;
       fail($sformatf("%s: A and B not replaying together within 1000 cycles", label));
   endtask
 
-  // First data flit of side s after link-up: it must start the replay from
-  // oldest, within RELINK_MAX cycles
+  // Time the first data flit of side s after link-up and check that it
+  // starts the replay from oldest
   task time_replay(int s, string label, int count_up, bit [PAL_SEQ_W-1:0] oldest_up,
                    bit [PAL_SEQ_W-1:0] next_up, output int latency, output string note);
     pal_phy_channel chan;
@@ -83,7 +83,7 @@ class pal_test_retrain extends pal_test_base;
                       replay ? "in a replay" : "in traffic", requester_name(who), length);
     if (replay) start_replays(label);
 
-    // Request, by software on one side or on both in the same cycle
+    // Request by software on one side, or on both in the same cycle
     chan.train_time = length;
     retrains_before = chan.retrains;
     up_before = chan.linkup_cycle;
@@ -124,7 +124,7 @@ class pal_test_retrain extends pal_test_base;
       end
     end
 
-    // One retrain, counted once at each bridge
+    // Check for one retrain, counted once at each bridge
     cycles(400);
     if (chan.retrains != retrains_before + 1)
       fail($sformatf("%s: %0d retrains by the PHY, expected 1", label,

@@ -194,6 +194,7 @@ endclass
 // Retrains under load over a sweep of training lengths, requested by A, by
 // B and by both, and by link loss
 class fl_test_retrain extends fl_test;
+  localparam int GOBACK_MAX = 8;
   int lengths[$];
   int runs;
   int worst;
@@ -213,8 +214,7 @@ class fl_test_retrain extends fl_test;
     endcase
   endfunction
 
-  // First flit of the go-back at side s: no new flit ahead of it, and it
-  // starts from oldest
+  // Judge the first flit of the go-back at side s
   function string judge_goback(int s, string label, longint up, output int latency);
     fl_phy phy;
     fl_side m;
@@ -231,6 +231,9 @@ class fl_test_retrain extends fl_test;
       return $sformatf("%s no go-back flit", env.model.names[s]);
     end
     note = $sformatf("%s go-back at %0d cycles", env.model.names[s], latency);
+    if (latency > GOBACK_MAX)
+      env.model.fail(s, $sformatf("%s: first go-back flit %0d cycles after link-up", label,
+                                  latency));
     if (!phy.first_after_up_replay[s]) begin
       note = $sformatf("%s after new flit %0d at %0d", note, phy.first_seq_after_up[s],
                        phy.first_data_after_up[s] - up);
@@ -251,9 +254,6 @@ class fl_test_retrain extends fl_test;
     if (seq_abs < low || seq_abs > high)
       env.model.fail(s, $sformatf("%s: go-back starts at flit %0d, oldest was %0d to %0d", label,
                                   seq_abs % 1024, low % 1024, high % 1024));
-    if (latency > 8)
-      env.model.fail(s, $sformatf("%s: first go-back flit %0d cycles after link-up", label,
-                                  latency));
     return note;
   endfunction
 
@@ -302,7 +302,7 @@ class fl_test_retrain extends fl_test;
     run_for(1500);
     for (int cause = 0; cause < 4; cause++) foreach (lengths[i]) one_retrain(cause, lengths[i]);
     $display("worst first go-back flit after link-up: %0d cycles, %s", worst, worst_run);
-    figure("first go-back flit after link-up", worst, 8, 1, " cycles");
+    figure("first go-back flit after link-up", worst, GOBACK_MAX, 1, " cycles");
     env.drain();
   endtask
 endclass
