@@ -315,10 +315,10 @@ Tests
        error-free figure measured in the same run. Counters equal the
        model's.
    * - ``retrain``
-     - Sixty software retrains with both directions loaded, 400 cycles
-       apart. Each training length of 1, 2, 3, 4, 5, 8, 9, 16, 100 and
-       2,000 cycles is requested on A, on B and on both in the same cycle,
-       first in mid-traffic and then in mid-replay. For a replay, one data
+     - Sixty software retrains with both directions loaded and 400 cycles
+       of traffic after each. Each training length of 1, 2, 3, 4, 5, 8, 9,
+       16, 100 and 2,000 cycles is requested on A, on B and on both in the
+       same cycle, first in mid-traffic and then in mid-replay. For a replay, one data
        flit is corrupted each way and the request is written once both
        sides replay.
      - At both bridges in every retrain, the first data flit after link-up
