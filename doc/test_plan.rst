@@ -318,9 +318,9 @@ Tests
      - Sixty software retrains with both directions loaded and 400 cycles
        of traffic after each. Each training length of 1, 2, 3, 4, 5, 8, 9,
        16, 100 and 2,000 cycles is requested on A, on B and on both in the
-       same cycle, first in mid-traffic and then in mid-replay. For a replay, one data
-       flit is corrupted each way and the request is written once both
-       sides replay.
+       same cycle, first in mid-traffic and then in mid-replay. For a
+       replay, one data flit is corrupted each way and the request is
+       written once both sides replay.
      - At both bridges in every retrain, the first data flit after link-up
        is the replay from the oldest unacked flit, and it leaves within 8
        cycles of the edge that samples ``phy_link_up`` high. Each retrain
