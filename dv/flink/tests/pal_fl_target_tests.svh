@@ -250,7 +250,8 @@ class fl_test_retrain extends fl_test;
     seq_abs = fl_side::near(m.next_abs, phy.first_seq_after_up[s]);
     low = m.oldest_at(up - fl_model::RPL_MARGIN);
     high = m.oldest_abs;
-    note = $sformatf("%s from flit %0d (oldest %0d)", note, seq_abs % 1024, low % 1024);
+    note = $sformatf("%s from flit %0d (oldest %0d to %0d)", note, seq_abs % 1024, low % 1024,
+                     high % 1024);
     if (seq_abs < low || seq_abs > high)
       env.model.fail(s, $sformatf("%s: go-back starts at flit %0d, oldest was %0d to %0d", label,
                                   seq_abs % 1024, low % 1024, high % 1024));
