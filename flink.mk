@@ -141,3 +141,84 @@ mutants: flink-mutants
 
 flink-mutants:
 	python3 scripts/mutants.py --block flink run --jobs $(JOBS)
+
+# Layout of each flit link unit with the bridge's configuration and
+# constraints. The whole flit link is past 40,000 cells, so it is laid out
+# unit by unit.
+FL_PNR_UNITS ?= $(FL_UNITS)
+
+.PHONY: flink-pnr $(addprefix flpnr-,$(FL_PNR_UNITS))
+
+pnr: flink-pnr
+
+# One unit: synthesis, the layout flow, its checks and the equivalence proof
+$(addprefix flpnr-,$(FL_PNR_UNITS)): flpnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/pal_fl_$*
+	@mkdir -p $(PNR_DIR)/pal_fl_$*/synth
+	@printf '%s\n' '+incdir+$(FL_INC)' '-f rtl/common/common.f' '-f rtl/flink/$*/$*.f' \
+	  > $(PNR_DIR)/pal_fl_$*/synth/files.f
+	@echo "pnr: synthesizing pal_fl_$*"
+	@$(call synth_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*/synth/files.f,$(PNR_DIR)/pal_fl_$*/synth)
+	@echo "pnr: layout of pal_fl_$* in $(PNR_DIR)/pal_fl_$*"
+	@$(call pnr_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*/synth/pal_fl_$*.v,$(PNR_DIR)/pal_fl_$*)
+	@python3 syn/pnr_check.py --dir $(PNR_DIR)/pal_fl_$* --top pal_fl_$* \
+	  > $(PNR_DIR)/pal_fl_$*/check.txt; status=$$?; cat $(PNR_DIR)/pal_fl_$*/check.txt; \
+	echo "pnr: equivalence of the routed pal_fl_$* against its RTL"; \
+	$(call eqc_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*/synth,$(PNR_DIR)/pal_fl_$*) || status=1; \
+	exit $$status
+
+# Every unit, keeping going past failures
+flink-pnr:
+	@fail=0; \
+	for u in $(FL_PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) flpnr-$$u || fail=$$((fail+1)); \
+	done; \
+	echo "flink-pnr: $$fail of $(words $(FL_PNR_UNITS)) units failed"; \
+	test $$fail -eq 0
+
+# Gate-level runs of the synthesized flit link
+FL_GLS_NETLIST := $(SYN_DIR)/pal_flink/pal_flink.v
+FL_GLS_DESIGN := $(shell find rtl/flink rtl/common -type f) $(FL_FILES) syn/pal_bridge.sdc tools/synth.tcl
+FL_GLS_DIR ?= $(BUILD)/gls/flink
+FL_GLS_TEST ?= smoke
+FL_GLS_SEED ?= 1
+
+.PHONY: flink-gls flink-gls-test flink-gls-reset
+
+flink-gls: flink-gls-test flink-gls-reset
+
+# Reuse the netlist of flink-synth unless the design is newer
+$(FL_GLS_NETLIST): $(FL_GLS_DESIGN)
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@echo "gls: synthesizing pal_flink, the netlist is missing or older than the design"
+	@rm -f $@
+	@$(call synth_run,pal_flink,$(FL_FILES),$(SYN_DIR)/pal_flink)
+	@test -s $@ || { echo "gls: synthesis wrote no netlist $@"; exit 1; }
+
+# One top-level test on the netlist
+flink-gls-test: $(FL_GLS_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(FL_GLS_DIR)
+	@echo "gls: $(FL_GLS_TEST) on $(FL_GLS_NETLIST), seed $(FL_GLS_SEED)"
+	@$(call gls_run,dv/flink/gls/files.f,$(FL_GLS_NETLIST),tb,$(FL_GLS_SEED)) +test=$(FL_GLS_TEST) \
+	  > $(FL_GLS_DIR)/$(FL_GLS_TEST).log 2>&1; status=$$?; \
+	grep -E '^(PASS|FAIL)' $(FL_GLS_DIR)/$(FL_GLS_TEST).log; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS$$' $(FL_GLS_DIR)/$(FL_GLS_TEST).log; then \
+	  tail -n 20 $(FL_GLS_DIR)/$(FL_GLS_TEST).log; \
+	  echo "gls: $(FL_GLS_TEST) failed on the flit link netlist, log in $(FL_GLS_DIR)/$(FL_GLS_TEST).log"; exit 1; \
+	fi; \
+	echo "gls: $(FL_GLS_TEST) passed on the flit link netlist"
+
+# Reset from unknown state, every control output checked
+flink-gls-reset: $(FL_GLS_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(FL_GLS_DIR)
+	@echo "gls: reset_x on $(FL_GLS_NETLIST), seed $(FL_GLS_SEED)"
+	@$(call gls_run,dv/flink/gls/reset_x.f,$(FL_GLS_NETLIST),reset_x,$(FL_GLS_SEED)) \
+	  > $(FL_GLS_DIR)/reset_x.log 2>&1; status=$$?; \
+	grep -E '^(\[[0-9]+\] )?reset_x:|ERROR' $(FL_GLS_DIR)/reset_x.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^reset_x: PASS$$' $(FL_GLS_DIR)/reset_x.log; then \
+	  echo "gls: reset_x failed on the flit link netlist, log in $(FL_GLS_DIR)/reset_x.log"; exit 1; \
+	fi; \
+	echo "gls: reset_x passed on the flit link netlist"

@@ -31,6 +31,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(PNR_TOP),pal_adm)
 export CORE_UTILIZATION ?= 25
 endif
+# The flit link encoder has 1,860 ports on 583 um2 of cells. At 40% its die
+# edge holds only 1,692 pin slots, so it is laid out at 25%
+ifeq ($(PNR_TOP),pal_fl_enc)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export CORE_ASPECT_RATIO = 1
