@@ -11,6 +11,13 @@ pnr_run = mkdir -p $(3) && \
 	  > $(3)/flow.log 2>&1 \
 	|| { tail -n 30 $(3)/flow.log; echo "pnr: layout flow of $(1) failed, log in $(3)/flow.log"; exit 1; }
 
+# Report the slack of a routed layout at each corner: $(1) top, $(2) work
+# folder. The report goes to corners.txt in the work folder.
+corner_run = PNR_RESULTS=$(abspath $(2))/results/asap7/$(1)/base \
+	PNR_LIBS_WC="$(PNR_LIBS_WC)" PNR_LIBS_BC="$(PNR_LIBS_BC)" \
+	$(PNR) -no_init -no_splash -threads 1 -exit syn/corner_slack.tcl > $(2)/corners.txt 2>&1 \
+	|| echo "pnr: slack report of each corner failed, log in $(2)/corners.txt"
+
 # Prove the routed netlist equal to the RTL: $(1) top, $(2) synthesis folder
 # with files.f and stages, $(3) work folder. The checker refuses inputs in its
 # own folder, so they go one folder below it.
