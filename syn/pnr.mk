@@ -30,3 +30,15 @@ pnr:
 	done; \
 	echo "pnr: $$fail of $(words $(PNR_UNITS)) units failed"; \
 	test $$fail -eq 0
+
+# Libraries of the slow (WC) and fast (BC) corners for the slack report of
+# each corner, as the layout flow reads them for ASAP7
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_LIBS_WC = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+PNR_LIBS_BC = \
+	$(PNR_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+	$(PNR_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+	$(PNR_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+	$(SYN_MACRO_LIBS)

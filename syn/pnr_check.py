@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -19,10 +20,37 @@ def metric(data, key, source):
     return data[key]
 
 
+def corner_slacks(path):
+    """Worst setup and hold slack of each corner from the corner report"""
+    if not path.is_file():
+        raise FileNotFoundError(f"missing {path}")
+    slacks = {}
+    current = None
+    for line in path.read_text().splitlines():
+        heading = re.match(r"^corner (WC|BC) (setup|hold)$", line)
+        if heading:
+            current = (heading.group(1), heading.group(2))
+            continue
+        row = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
+        if current and row:
+            value = float(row.group(2))
+            slacks[current] = min(value, slacks.get(current, value))
+        elif not line.strip():
+            current = None
+    ordered = {}
+    for corner in ("WC", "BC"):
+        for kind in ("setup", "hold"):
+            if (corner, kind) not in slacks:
+                raise ValueError(f"no {kind} slack at corner {corner} in {path}")
+            ordered[(corner, kind)] = slacks[(corner, kind)]
+    return ordered
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--corners", type=Path, help="report of the slack at each corner")
     args = parser.parse_args()
 
     logs = args.dir / "logs" / "asap7" / args.top / "base"
@@ -48,6 +76,7 @@ def main():
             "drc": metric(route, "detailedroute__route__drc_errors", "5_2_route"),
             "antenna": metric(route, "detailedroute__antenna__violating__nets", "5_2_route"),
         }
+        corners = corner_slacks(args.corners) if args.corners else {}
         drc_report = reports / "5_route_drc.rpt"
         if not drc_report.is_file():
             raise FileNotFoundError(f"missing {drc_report}")
@@ -66,6 +95,9 @@ def main():
     print(f"setup TNS          {figures['setup_tns']:10.1f} ps")
     print(f"hold slack         {figures['hold_ws']:10.1f} ps (WC and BC)")
     print(f"hold TNS           {figures['hold_tns']:10.1f} ps")
+    for (corner, kind), value in corners.items():
+        label = f"{kind} slack {corner}"
+        print(f"{label:<19}{value:10.1f} ps")
     print(f"nets routed        {figures['routed']:10d} of {figures['nets']}")
     print(f"router DRC errors  {figures['drc']:10d}")
     print(f"antenna nets       {figures['antenna']:10d}")
@@ -75,6 +107,9 @@ def main():
         failures.append(f"setup slack {figures['setup_ws']:.1f} ps")
     if figures["hold_ws"] < 0:
         failures.append(f"hold slack {figures['hold_ws']:.1f} ps")
+    for (corner, kind), value in corners.items():
+        if value < 0:
+            failures.append(f"{kind} slack {value:.1f} ps at corner {corner}")
     if figures["routed"] < figures["nets"]:
         failures.append(f"{figures['nets'] - figures['routed']} nets not routed")
     if figures["drc"] != 0:
