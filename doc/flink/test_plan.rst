@@ -372,6 +372,113 @@ fails the test. The measured values are from seed 1 on the first wired
      - 7
      - ``make fltop-retrain``
 
+Gate-level runs
+---------------
+
+The synthesized netlist of ``pal_flink`` is simulated with the ASAP7 cell
+models of the kit (``platforms/asap7/verilog/stdcell`` under
+``FLOW_HOME``, the typical-corner models, read where they lie) and the
+project's own macro models. The cells run without their specify blocks,
+so they carry no delays and no timing checks. The simulation is
+four-state with no initial value, so every flop and macro word starts
+unknown (X).
+
+.. code-block:: sh
+
+   make flink-gls          # both runs below
+   make flink-gls-test     # one top-level test on the netlist (FL_GLS_TEST, default smoke)
+   make flink-gls-reset    # reset from X, every control output checked
+
+The netlist is the one that ``make flink-synth`` writes to
+``build/syn/pal_flink/pal_flink.v``. It is reused unless a file under
+``rtl/flink`` or ``rtl/common``, the file list, the constraints or the
+synthesis script is newer, and it is then synthesized again with the same
+settings. Logs are written to ``build/gls/flink/``.
+
+The top-level run takes the testbench of ``dv/flink/top`` with the netlist
+in place of the RTL (``dv/flink/gls/files.f``). The bound checkers are left
+out, because they name signals inside the design. The run passes when the
+test prints ``PASS`` and the simulator exits without error.
+
+The reset run (``dv/flink/gls/reset_x.sv``) joins two netlists through a
+channel of 4 cycles and drives every input known from time 0. It holds
+``rst_n`` low for 8 cycles, keeps the link down for 300 cycles after the
+release, then raises ``phy_link_up``, reads STATUS over APB until both
+blocks are ACTIVE and sends 8 flits each way. Every cycle from the release
+to the end is checked at the falling clock edge, and the run fails on an X
+or Z on any of these outputs of either block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Outputs
+   * - Upper layer
+     - ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``
+   * - PHY
+     - ``phy_tx_valid``, ``phy_tx_flit_start``, ``phy_retrain_req``
+   * - APB and interrupt
+     - ``pready``, ``pslverr``, ``irq``
+
+The data buses (``m_axis_tdata``, ``phy_tx_data``, ``prdata``) are counted
+and not checked, because the data paths are not reset. The run also fails
+if the blocks are not ACTIVE within 2,000 cycles, if a delivered beat
+differs from the one sent, or if a beat is missing at the end. A flop cell
+and both macro models with their clocks held low must read X at time 0,
+so a run that starts from known values fails.
+
+The reset check was seen to fail on a copy of the netlist in which the
+reset pin of the ``phy_retrain_req`` flop was tied high. Both blocks
+reported an unknown ``phy_retrain_req`` in all 780 checked cycles.
+
+Results on the netlist of the RTL in this tree (94,111 cells, 15,331
+registers, 14 macros), seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Figure
+     - Value
+     - Make target
+   * - Top-level test ``smoke``
+     - PASS, 375 data flits each way
+     - ``make flink-gls-test``
+   * - Top-level tests ``correctable``, ``uncorrectable``, ``retrain``
+       and ``reset_a``
+     - PASS
+     - ``make flink-gls-test FL_GLS_TEST=<name>``
+   * - Control outputs unknown in reset
+     - None, from the first sampled cycle
+     - ``make flink-gls-reset``
+   * - Cycles checked after the release
+     - 780
+     - ``make flink-gls-reset``
+   * - Cycles with an unknown control output
+     - 0 on either block
+     - ``make flink-gls-reset``
+   * - Both blocks ACTIVE
+     - About 40 cycles after link up
+     - ``make flink-gls-reset``
+   * - Beats delivered
+     - 32 of 32 each way
+     - ``make flink-gls-reset``
+   * - ``phy_tx_data`` unknown
+     - 303 cycles, until the link is up
+     - ``make flink-gls-reset``
+   * - ``m_axis_tdata`` unknown
+     - 369 cycles, until the first delivery
+     - ``make flink-gls-reset``
+   * - ``prdata`` unknown
+     - 0 cycles
+     - ``make flink-gls-reset``
+
+The gate-level runs do not cover delays from layout (no SDF), the routed
+netlists of the units, seeds other than 1 and tests other than those
+above. A reset of one block in mid-traffic ran on the netlist only as
+``reset_a`` (block A), and ``reset_b`` was not run there.
+
 What was run
 ------------
 
