@@ -187,6 +187,8 @@ FL_GLS_SEED ?= 1
 
 .PHONY: flink-gls flink-gls-test flink-gls-reset
 
+gls: flink-gls
+
 flink-gls: flink-gls-test flink-gls-reset
 
 # Reuse the netlist of flink-synth unless the design is newer

@@ -389,6 +389,7 @@ unknown (X).
    make flink-gls-test     # one top-level test on the netlist (FL_GLS_TEST, default smoke)
    make flink-gls-reset    # reset from X, every control output checked
 
+``make gls`` runs both of them ahead of the bridge's gate-level runs.
 The netlist is the one that ``make flink-synth`` writes to
 ``build/syn/pal_flink/pal_flink.v``. It is reused unless a file under
 ``rtl/flink`` or ``rtl/common``, the file list, the constraints or the
