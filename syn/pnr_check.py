@@ -46,11 +46,21 @@ def corner_slacks(path):
     return ordered
 
 
+def macro_kinds(netlist, expected):
+    """Instances of each expected macro kind in the routed netlist"""
+    text = netlist.read_text()
+    return {
+        kind: len(re.findall(rf"^\s*{re.escape(kind)}\s+\S+\s*\(", text, re.MULTILINE))
+        for kind in expected
+    }
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--corners", type=Path, help="report of the slack at each corner")
+    parser.add_argument("--macros", help="expected macros as KIND:COUNT words")
     args = parser.parse_args()
 
     logs = args.dir / "logs" / "asap7" / args.top / "base"
@@ -83,6 +93,12 @@ def main():
         for name in ("6_final.v", "6_final.gds", "6_final.def"):
             if not (results / name).is_file():
                 raise FileNotFoundError(f"missing {results / name}")
+        expected = {}
+        if args.macros is not None:
+            for word in args.macros.split():
+                kind, count = word.split(":")
+                expected[kind] = int(count)
+            kinds = macro_kinds(results / "6_final.v", expected)
     except (FileNotFoundError, KeyError, ValueError) as error:
         print(f"FAIL {args.top}: {error}")
         return 1
@@ -90,6 +106,8 @@ def main():
     print(f"standard cells     {figures['cells']:10d}")
     print(f"cell area          {figures['area']:10.1f} um2")
     print(f"macros             {figures['macros']:10d}")
+    for kind in expected:
+        print(f"  {kind:<18}{kinds[kind]:9d}")
     print(f"die area           {figures['die_area']:10.1f} um2")
     print(f"setup slack        {figures['setup_ws']:10.1f} ps (WC and BC)")
     print(f"setup TNS          {figures['setup_tns']:10.1f} ps")
@@ -107,6 +125,12 @@ def main():
         failures.append(f"setup slack {figures['setup_ws']:.1f} ps")
     if figures["hold_ws"] < 0:
         failures.append(f"hold slack {figures['hold_ws']:.1f} ps")
+    if args.macros is not None:
+        if figures["macros"] != sum(expected.values()):
+            failures.append(f"{figures['macros']} macros, expected {sum(expected.values())}")
+        for kind, count in expected.items():
+            if kinds[kind] != count:
+                failures.append(f"{kinds[kind]} {kind}, expected {count}")
     for (corner, kind), value in corners.items():
         if value < 0:
             failures.append(f"{kind} slack {value:.1f} ps at corner {corner}")
