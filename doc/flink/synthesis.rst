@@ -1,5 +1,5 @@
-Flit link synthesis
-===================
+Flit link synthesis and layout
+==============================
 
 ``make flink-synth`` synthesizes the whole flit link, ``pal_flink`` from
 ``rtl/pal_flink.f``, at the slow ASAP7 corner with the bridge's
@@ -18,7 +18,8 @@ the transmit interface holds 4,096 bits and stays in flip-flops.
 Results
 -------
 
-Measured on the RTL in this tree. Slack is in ps and area in um2.
+Measured by ``make flink-synth`` on the RTL in this tree. Slack is in ps
+and area in um2.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +43,7 @@ Measured on the RTL in this tree. Slack is in ps and area in um2.
    * - Result
      - PASS
 
-Worst slack of each unit before buffering:
+Worst slack of each unit before buffering, from the same run:
 
 .. list-table::
    :header-rows: 1
@@ -69,5 +70,199 @@ NAK queue, the same path missed by 248 ps before buffering, and the replay
 controller's presented flit missed by 168 ps (Receive sequencer and Replay
 controller in the flit link architecture).
 
-Not run: a layout of the flit link, an equivalence check of its netlist,
-and gate-level simulation.
+Layout
+------
+
+``make flink-pnr`` takes each unit of the flit link through synthesis,
+placement, clock tree, routing and the final reports of
+OpenROAD-flow-scripts, checks the result and proves the routed netlist
+equal to the unit's RTL. ``make flpnr-UNIT`` does the same for one unit
+(``enc``, ``dec``, ``lnk``, ``tx``, ``rpl`` or ``rx``). ``make pnr`` runs
+``flink-pnr`` ahead of the bridge's units, so a failing flit link unit
+stops it unless you add ``-k``.
+
+.. code-block:: sh
+
+   make flink-pnr SYN_THREADS=4     # every unit, then a count of failures
+   make flpnr-dec SYN_THREADS=4     # one unit
+
+``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
+flow, and it defaults to every core of the machine.
+
+The whole flit link has 94,111 cells, past the 40,000 at which the
+requirements allow a smaller layout, so it is laid out unit by unit, with
+the bridge's layout configuration (``syn/config.mk``) and constraints
+(``syn/pal_bridge.sdc``). The decoder alone has 48,128 cells after
+synthesis, and it is laid out whole at full size. A unit's layout is in
+``build/syn/pnr/pal_fl_<unit>/``, with ``check.txt``, ``corners.txt`` and
+the equivalence run in ``eqc/``.
+
+Every unit is laid out at the configuration's 40% core utilization except
+the encoder. It has 1,860 ports on 583 um2 of cells, and at 40% its die
+edge holds only 1,692 pin places, so pin placement fails. It is laid out
+at 25%. The replay controller's two register files are placed in a row by
+``syn/macro_place.tcl`` as for the bridge, and the receive sequencer's
+eight RAMs are left to the macro placer.
+
+The layout flow reports one worst setup and one worst hold slack over both
+corners. After the flow, the router's timer reads the routed design and
+its parasitics once more (``syn/corner_slack.tcl``) and reports the slack
+of each corner in ``corners.txt``. The check (``syn/pnr_check.py``) fails
+unless every net is routed, the router reports no DRC or antenna
+violation, and setup and hold slack are not negative at the slow (WC) and
+fast (BC) corners. It also fails when the count of a macro kind in the
+routed netlist differs from the one expected in ``flink.mk``
+(``FL_SYN_MACROS_<unit>``), or when a report or a figure is missing.
+
+Layout results
+--------------
+
+Measured by ``make flink-pnr SYN_THREADS=4`` on the RTL in this tree, with
+the constraints and settings in ``syn/``. Cells are the standard cells
+after layout, with buffers and tap cells. Slack is in ps, area in um2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Die area
+     - Utilization
+   * - ``enc``
+     - 6,064
+     - 747.5
+     - 0
+     - 2,725.5
+     - 25%
+   * - ``dec``
+     - 55,053
+     - 7,488.8
+     - 0
+     - 18,445.4
+     - 40%
+   * - ``lnk``
+     - 5,000
+     - 643.0
+     - 0
+     - 1,795.0
+     - 40%
+   * - ``tx``
+     - 29,341
+     - 4,048.2
+     - 0
+     - 9,973.8
+     - 40%
+   * - ``rpl``
+     - 7,892
+     - 569.4
+     - 4 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
+     - 31,458.3
+     - 40%
+   * - ``rx``
+     - 22,794
+     - 2,220.4
+     - 8 ``fakeram7_256x256``
+     - 61,692.6
+     - 40%
+
+Sign-off figures from the same run. Slack is the worst over every path of
+the unit at that corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Nets routed
+     - DRC
+     - Equivalence
+     - Result
+   * - ``enc``
+     - 433.0
+     - 959.4
+     - 55.4
+     - 19.6
+     - 7,232 of 7,232
+     - 0
+     - Equal
+     - PASS
+   * - ``dec``
+     - 1,035.1
+     - 1,532.0
+     - 50.5
+     - 18.4
+     - 61,112 of 61,112
+     - 0
+     - Equal
+     - PASS
+   * - ``lnk``
+     - 660.4
+     - 1,340.0
+     - 70.7
+     - 27.9
+     - 4,840 of 4,840
+     - 0
+     - Equal
+     - PASS
+   * - ``tx``
+     - 892.8
+     - 1,180.6
+     - 65.0
+     - 24.1
+     - 31,453 of 31,453
+     - 0
+     - Equal
+     - PASS
+   * - ``rpl``
+     - 784.3
+     - 1,387.9
+     - 83.3
+     - 32.9
+     - 6,514 of 6,514
+     - 0
+     - Equal
+     - PASS
+   * - ``rx``
+     - 858.9
+     - 1,434.0
+     - 75.6
+     - 19.8
+     - 19,481 of 19,481
+     - 0
+     - Equal
+     - PASS
+
+No unit has an antenna violation. The equivalence proof starts both
+designs from a reset of two cycles and pairs no registers. Three runs
+gave the same figures and took 20 to 31 minutes of wall time on 4 cores of
+a shared machine, of which the decoder took 7 to 10.
+
+In every unit the worst setup path starts at an input port, because each
+unit alone sees a fifth of the period outside every port. In the encoder
+and the transmit interface it also ends at an output (``fk_ack_bound`` to
+``fe_nak_take``, and ``fk_window`` to ``s_axis_tready``). In the whole
+block the first of these runs from a register of the link controller
+through the encoder to the NAK queue of the receive sequencer. The unit
+layouts time such a path only against the port budgets of each unit, and
+no layout times it end to end. The synthesis of the whole block times it
+with the layout estimate and meets the clock (``make flink-synth``
+above).
+
+Gate-level simulation
+---------------------
+
+The synthesized netlist of the whole flit link passes the top-level test
+``smoke`` and leaves reset from X with every control output known. The
+runs and their figures are in the flit link test plan (Gate-level runs).
+
+What was not run
+----------------
+
+A layout of the whole flit link in one piece, a layout at reduced size,
+an equivalence check of the whole synthesized netlist, DRC and LVS outside
+the router, and gate-level simulation of the routed netlists.
