@@ -151,6 +151,10 @@ proves the routed netlist equal to the RTL.
    make pnr                # every unit, then a count of failures
    make pnr-coal           # one unit
 
+``make pnr`` lays out the flit link's units first (``make flink-pnr``, in
+the flit link synthesis and layout guide), and a failure there stops it
+before the bridge's units unless you add ``-k``.
+
 The full design has about 144,000 cells, past the 40,000 at which the
 requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
@@ -189,6 +193,9 @@ macro word and register starts unknown (X).
    make gls                # both runs below
    make gls-test           # one top-level test on the netlist (GLS_TEST, default smoke)
    make gls-reset          # reset from X, every control output checked
+
+``make gls`` runs the flit link's gate-level runs (``make flink-gls``) ahead
+of these two.
 
 The netlist is the one that ``make synth`` writes to
 ``build/syn/pal_bridge/pal_bridge.v``. It is reused unless a file under
