@@ -35,6 +35,7 @@ seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 export VERILATOR_SOLVER ?= yices-smt2 --incremental
 
 include flink.mk
+include tm.mk
 
 .PHONY: all lint test elab model formal mutants clean versions
 
