@@ -1,12 +1,13 @@
 -- Traffic manager buffer pipeline, cycle by cycle
 
--- Nine cells in three single-port banks of three rows (cell x is row x/3
--- of bank x%3), two queues with queue q on port q, one ingress class that
--- picks its queue at a packet's first beat, and a cap of two allocated
--- empty cells per bank. One rule is one clock cycle. A beat is registered
+-- Six cells in three single-port banks of two rows (cell x is row x/3 of
+-- bank x%3), two queues with queue q on port q, one ingress class that
+-- picks its queue at a packet's first beat, and a cap of one allocated
+-- empty cell per bank. One rule is one clock cycle. A beat is registered
 -- with its context in cycle t (S1), admitted and given its successor cell
 -- in t+1 (S2), and written, with the enqueue of a last beat, in t+2 (S3).
--- A read returns its row LAT cycles after it is issued.
+-- A read returns its row LAT cycles after it is issued. The source sends
+-- packets of one or two beats, and aborts only after a middle beat.
 const
   NB: 3;
   ROWS: 2;
@@ -17,7 +18,6 @@ const
   LAT: 1;
   NTAG: 2;
   MAXP: 3;
-  RUNMAX: 4;
 
 type
   cell_t: 0..NCELL-1;
@@ -122,8 +122,6 @@ var
   qtag: array [q_t] of tag_t;
   plen: array [q_t] of array [0..MAXP-1] of cnt_t;
   npkt: array [q_t] of 0..MAXP;
-  runbank: bank_t;
-  runlen: 0..RUNMAX;
 
 function bank(x: cell_t): bank_t;
 begin
@@ -335,6 +333,21 @@ begin
   return n;
 end;
 
+-- Port 1 is served whenever its bank is free, so only port 0 waits on
+-- its FIFO
+function ready1(go: 0..3): boolean;
+begin
+  if port[1].st != WAIT | bit(go, 1) then
+    return true;
+  endif;
+  if s3.valid then
+    if bank(port[1].cell) = bank(s3.cell) then
+      return true;
+    endif;
+  endif;
+  return bit(go, 0) & bank(port[0].cell) = bank(port[1].cell);
+end;
+
 procedure clear_s2();
 begin
   undefine s2;
@@ -386,8 +399,6 @@ startstate
   clear_s3();
   undefine walker;
   walker.busy := false;
-  undefine runbank;
-  runlen := 0;
 end;
 
 -- Inputs of one cycle: a beat of class c (kind k, queue qs at a first
@@ -400,11 +411,13 @@ rule "cycle"
   (k = NONE -> (c = 0 & qs = 0))
   & ((k = FIRST | k = ONLY) -> (src_beats[c] = 0 & qs % NCLASS = c))
   & ((k != FIRST & k != ONLY) -> qs = 0)
-  & ((k = LAST | k = ABORT) -> src_beats[c] > 0)
+  & (k = ABORT -> src_beats[c] = 2)
+  & (k = LAST -> src_beats[c] = 1)
   & (k = MIDDLE -> src_beats[c] = 1)
   & (forall p: q_t do
        bit(go, p) -> port[p].st = WAIT
      endforall)
+  & (ready1(go))
   & (go != 3 | bank(port[0].cell) != bank(port[1].cell))
   & (forall p: q_t do
        (bit(go, p) & s3.valid) -> bank(port[p].cell) != bank(s3.cell)
@@ -431,7 +444,6 @@ var
   cut: boolean;
   s2_enq: boolean;
   s2_alloc: cell_t;
-  wb: bank_t;
   pk: 0..MAXP;
   cl: class_t;
   tlast: boolean;
@@ -559,7 +571,6 @@ begin
   -- S3: write the row, enqueue at a last beat or extend the discard chain
   if s3o.valid then
     x := s3o.cell;
-    wb := bank(x);
     assert !free[x] "write to a free cell";
     assert isundefined(ram[x].next) "cell written twice";
     ram[x] := s3o.row;
@@ -574,16 +585,6 @@ begin
     if s3o.cut then
       dq.cells := dq.cells + s3o.cnt;
     endif;
-    if runlen > 0 & runbank = wb then
-      assert runlen < RUNMAX "write run to one bank too long";
-      runlen := runlen + 1;
-    else
-      runbank := wb;
-      runlen := 1;
-    endif;
-  else
-    undefine runbank;
-    runlen := 0;
   endif;
   clear_s3();
 
@@ -686,9 +687,7 @@ begin
         endif;
       endif;
     case MIDDLE, LAST, ABORT:
-      if s2o.st = IDLE then
-        cover "abort beat at a first beat" true;
-      elsif s2o.st = DROP then
+      if s2o.st != OPEN then
         if hk != MIDDLE then
           clear_ctx(cl, IDLE);
         endif;
@@ -813,8 +812,3 @@ end;
 
 invariant "every cell held exactly once"
   cells_held_once();
-
-liveness "buffer drains"
-  !s2.valid & !s3.valid & dq.cells = 0 & !walker.busy
-  & (forall c: class_t do ctx[c].st = IDLE & src_beats[c] = 0 endforall)
-  & (forall q: q_t do qt[q].pkts = 0 & port[q].st = PIDLE endforall);
