@@ -154,9 +154,8 @@ begin
   endif;
 end;
 
--- Walk every table and chain. Each cell must be found exactly once, and
--- the allocated empty cells are returned in empty.
-procedure walk(var own: count_t; var empty: flags_t);
+-- Walk every table and chain. Each cell must be found exactly once.
+procedure walk(var own: count_t);
 var
   x: cell_t;
   eops: cnt_t;
@@ -164,7 +163,6 @@ var
 begin
   for y: cell_t do
     own[y] := 0;
-    empty[y] := false;
     if free[y] then
       mark(own, y);
     endif;
@@ -209,7 +207,6 @@ begin
       endif;
     end;
     mark(own, x);
-    empty[x] := true;
   end;
 
   -- Discard chain, with the link that S3 writes this cycle
@@ -231,15 +228,13 @@ begin
   endif;
   assert x = dq.tail "discard chain does not end at its tail";
   mark(own, x);
-  empty[x] := true;
 end;
 
 function cells_held_once(): boolean;
 var
   own: count_t;
-  empty: flags_t;
 begin
-  walk(own, empty);
+  walk(own);
   for y: cell_t do
     if own[y] != 1 then
       return false;
@@ -432,7 +427,6 @@ var
   freed: flags_t;
   used: array [bank_t] of boolean;
   x: cell_t;
-  y: cell_t;
   q: q_t;
   b: bank_t;
   rd: row_t;

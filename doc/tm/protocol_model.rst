@@ -24,7 +24,7 @@ models. Neither target is part of CI. If rumur is missing, install its
 Debian package (``apt-get install rumur``).
 
 The figure below is from one run of ``make tm-model`` on a shared machine
-with 8 hardware threads and a load average near 20, as rumur reports it.
+with 8 hardware threads and a load average near 25, as rumur reports it.
 Expect the time to vary with the load.
 
 .. list-table::
@@ -38,7 +38,7 @@ Expect the time to vary with the load.
    * - ``tm_buf``
      - 2,407,728
      - 12,228,048
-     - 176
+     - 217
 
 Model
 -----
@@ -167,7 +167,7 @@ three-beat packet of one class on consecutive cycles with no other class
 between them, and check every cell's owner and the data read.
 
 B2. A first beat fills the tail that a last beat in S2 replaces
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Without the forward from S2: cycle 1, one-beat packet A to queue 0 enters
 S1 and takes tail cell 0. Cycle 2, A in S2 allocates cell 3 as the new
@@ -184,7 +184,7 @@ to the same queue on consecutive cycles, and check that both packets are
 read whole, in order.
 
 B3. A first beat fills the tail that a last beat in S3 replaces
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Without the forward from S3: cycle 1, one-beat packet A to queue 0 enters
 S1. Cycle 2, A in S2 allocates cell 3 and no beat is sent. Cycle 3, A in
