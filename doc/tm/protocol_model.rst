@@ -24,7 +24,7 @@ models. Neither target is part of CI. If rumur is missing, install its
 Debian package (``apt-get install rumur``).
 
 The figure below is from one run of ``make tm-model`` on a shared machine
-with 8 hardware threads and a load average near 25, as rumur reports it.
+with 8 hardware threads and a load average near 21, as rumur reports it.
 Expect the time to vary with the load.
 
 .. list-table::
