@@ -171,14 +171,22 @@ tm-synth:
 	@$(call synth_run,$(TM_TOP),$(TM_FILES),$(SYN_DIR)/$(TM_TOP))
 	@$(call synth_summary,$(SYN_DIR)/$(TM_TOP),$(TM_TOP),$(TM_MACROS))
 
-# Buffer pipeline protocol model, outside CI
+# Buffer pipeline protocol model, outside CI. A run past five minutes fails.
+TM_MODEL_THREADS ?= 2
+
 tm-model:
 	@test -f model/tm_buf.m || { echo "tm-model: no model/tm_buf.m"; exit 1; }
 	@mkdir -p $(BUILD)/model
-	@echo "tm-model: tm_buf"
-	@rumur --output $(BUILD)/model/tm_buf.c model/tm_buf.m
+	@echo "tm-model: translating model/tm_buf.m"
+	@rumur --threads $(TM_MODEL_THREADS) --output $(BUILD)/model/tm_buf.c model/tm_buf.m
 	@cc -O2 -mcx16 -o $(BUILD)/model/tm_buf $(BUILD)/model/tm_buf.c -lpthread
-	@timeout 300 $(BUILD)/model/tm_buf || { echo "tm-model: tm_buf failed or ran past five minutes"; exit 1; }
+	@echo "tm-model: checking on $(TM_MODEL_THREADS) threads"
+	@timeout 300 $(BUILD)/model/tm_buf > $(BUILD)/model/tm_buf.log 2>&1; status=$$?; \
+	grep -E 'states,|Status|error|failed|Assertion|Invariant|liveness|cover' $(BUILD)/model/tm_buf.log; \
+	if [ $$status -eq 124 ]; then echo "tm-model: ran past five minutes"; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/tm_buf.log; then \
+	  echo "tm-model: failed, see $(BUILD)/model/tm_buf.log"; exit 1; fi; \
+	echo "tm-model: passed"
 
 ifneq ($(strip $(TM_MUTANT_UNITS)),)
 # One-line RTL faults from dv/tm/mutants.tsv, each run on a copy of the tree
