@@ -37,9 +37,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/buf/pal_tm_buf_walk.v" -match "*chain
 // scaled free pool below ALPHA = 1.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/adm/pal_tm_adm.v" -match "*scaled*"
 
-// The scheduler needs only the port of a returned read, because the port
-// knows which class it is reading and walker reads never reach it.
+// The scheduler knows each return's port from its own reads two cycles
+// before, so the return valid and tag are read only by its bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/sch/pal_tm_sch.v" -match "*tb_rd*_tag*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/sch/pal_tm_sch.v" -match "*tb_rd*_valid*"
 
 // The port outputs route reads by the port field of the tag alone.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tm/out/pal_tm_out.v" -match "*_tag*"

@@ -160,17 +160,22 @@ module pal_tm_sch (
   end
 
   // Returns by port
-  wire [ PORT_W-1:0] rd0_port;
-  wire [ PORT_W-1:0] rd1_port;
   wire [BYTES_W-1:0] rd0_bytes;
   wire [BYTES_W-1:0] rd1_bytes;
 
-  assign rd0_port = tb_rd0_tag[PAL_TM_TAG_QUEUE_LSB+PAL_TM_QUEUE_PORT_LSB+:PORT_W];
-  assign rd1_port = tb_rd1_tag[PAL_TM_TAG_QUEUE_LSB+PAL_TM_QUEUE_PORT_LSB+:PORT_W];
   assign rd0_bytes = tb_rd0_side[PAL_TM_SIDE_EOP_BIT]
       ? {1'b0, tb_rd0_side[PAL_TM_SIDE_BYTES_LSB+:PAL_TM_SIDE_BYTES_W]} + BYTES_ONE : FULL_CELL;
   assign rd1_bytes = tb_rd1_side[PAL_TM_SIDE_EOP_BIT]
       ? {1'b0, tb_rd1_side[PAL_TM_SIDE_BYTES_LSB+:PAL_TM_SIDE_BYTES_W]} + BYTES_ONE : FULL_CELL;
+
+  // Ports of the reads granted one to three cycles ago, by read slot. Stage
+  // 1 is the cycle of the request, stage 3 that of its return.
+  reg [PORTS-1:0] sent0_s1;
+  reg [PORTS-1:0] sent1_s1;
+  reg [PORTS-1:0] sent0_s2;
+  reg [PORTS-1:0] sent1_s2;
+  reg [PORTS-1:0] sent0_s3;
+  reg [PORTS-1:0] sent1_s3;
 
   // Ports
   wire [PORTS-1:0] want;
@@ -193,9 +198,11 @@ module pal_tm_sch (
       wire hit0;
       wire hit1;
 
-      // A port has one read in flight, so at most one return is its own
-      assign hit0 = tb_rd0_valid && (rd0_port == p[PORT_W-1:0]);
-      assign hit1 = tb_rd1_valid && (rd1_port == p[PORT_W-1:0]);
+      // A port has one read in flight, so at most one return is its own. The
+      // engine knows which port each return belongs to from its own reads
+      // two cycles before, which keeps the tag decode off the next grant.
+      assign hit0 = sent0_s3[p];
+      assign hit1 = sent1_s3[p];
       assign ret_valid[p] = hit0 || hit1;
       assign ret_eop[p] = hit1 ? tb_rd1_side[PAL_TM_SIDE_EOP_BIT] : tb_rd0_side[PAL_TM_SIDE_EOP_BIT];
       assign ret_next[p*CELL_W+:CELL_W] = hit1 ? tb_rd1_side[PAL_TM_SIDE_NEXT_LSB+:PAL_TM_SIDE_NEXT_W]
@@ -263,44 +270,49 @@ module pal_tm_sch (
     end
   endgenerate
 
-  reg [PORT_W-1:0] last_port;
+  reg [PORTS-1:0] after_last;
   wire [PORTS-1:0] able;
+  wire [PORTS-1:0] first_pool;
   wire [PORTS-1:0] first_pick;
   wire [PORTS-1:0] second_able;
+  wire [PORTS-1:0] second_pool;
   wire [PORTS-1:0] second_pick;
+  wire [PORT_W-1:0] first_late;
+  wire [PORT_W-1:0] first_early;
+  wire [PORT_W-1:0] second_late;
+  wire [PORT_W-1:0] second_early;
   wire [PORT_W-1:0] first_port;
   wire [PORT_W-1:0] second_port;
+  wire first_late_found;
   wire first_found;
+  wire second_late_found;
   wire second_found;
 
-  // Round-robin pick after the last granted port, low ports first
-  function [PORTS-1:0] rr_pick;
-    input [PORTS-1:0] req;
-    input [PORTS-1:0] low;
-    input [PORT_W-1:0] last;
-    reg [PORTS-1:0] above;
-    reg [PORTS-1:0] pool;
-    reg [PORTS-1:0] pool_above;
-    begin
-      above = ~(({{(PORTS - 1) {1'b0}}, 1'b1} << last << 1) -{{(PORTS - 1) {1'b0}}, 1'b1});
-      pool = (|(req & low)) ? (req & low) : req;
-      pool_above = pool & above;
-      if (|pool_above) rr_pick = pool_above & (~pool_above + {{(PORTS - 1) {1'b0}}, 1'b1});
-      else rr_pick = pool & (~pool + {{(PORTS - 1) {1'b0}}, 1'b1});
-    end
-  endfunction
-
+  // Round robin after the last granted port, low ports first: the first
+  // requester after the last grant, else the first of all
   assign able = want & bank_ok;
-  assign first_pick = rr_pick(able, to_low, last_port);
+  assign first_pool = (|(able & to_low)) ? (able & to_low) : able;
 
   pal_ffs #(
       .N(PORTS),
       .W(PORT_W)
-  ) u_first (
-      .in   (first_pick),
-      .found(first_found),
-      .index(first_port)
+  ) u_first_late (
+      .in   (first_pool & after_last),
+      .found(first_late_found),
+      .index(first_late)
   );
+
+  pal_ffs #(
+      .N(PORTS),
+      .W(PORT_W)
+  ) u_first_early (
+      .in   (first_pool),
+      .found(first_found),
+      .index(first_early)
+  );
+
+  assign first_port = first_late_found ? first_late : first_early;
+  assign first_pick = first_found ? ({{(PORTS - 1) {1'b0}}, 1'b1} << first_port) : {PORTS{1'b0}};
 
   // Compare every pair of banks ahead of the first pick, so that the second
   // pick waits only on the one-hot first pick
@@ -316,16 +328,28 @@ module pal_tm_sch (
     end
   endgenerate
 
-  assign second_pick = rr_pick(second_able, to_low, last_port);
+  assign second_pool = (|(second_able & to_low)) ? (second_able & to_low) : second_able;
 
   pal_ffs #(
       .N(PORTS),
       .W(PORT_W)
-  ) u_second (
-      .in   (second_pick),
-      .found(second_found),
-      .index(second_port)
+  ) u_second_late (
+      .in   (second_pool & after_last),
+      .found(second_late_found),
+      .index(second_late)
   );
+
+  pal_ffs #(
+      .N(PORTS),
+      .W(PORT_W)
+  ) u_second_early (
+      .in   (second_pool),
+      .found(second_found),
+      .index(second_early)
+  );
+
+  assign second_port = second_late_found ? second_late : second_early;
+  assign second_pick = second_found ? ({{(PORTS - 1) {1'b0}}, 1'b1} << second_port) : {PORTS{1'b0}};
 
   assign grant0 = first_pick;
   assign grant1 = second_pick;
@@ -350,9 +374,27 @@ module pal_tm_sch (
     end
   end
 
+  // Move the order on past the first grant, and track each slot's port to its return
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_port <= {PORT_W{1'b1}};
-    else if (first_found) last_port <= first_port;
+    if (!rst_n) begin
+      after_last <= {PORTS{1'b0}};
+      sent0_s1   <= {PORTS{1'b0}};
+      sent1_s1   <= {PORTS{1'b0}};
+      sent0_s2   <= {PORTS{1'b0}};
+      sent1_s2   <= {PORTS{1'b0}};
+      sent0_s3   <= {PORTS{1'b0}};
+      sent1_s3   <= {PORTS{1'b0}};
+    end else begin
+      if (first_found)
+        after_last <= ~(({{(PORTS - 1) {1'b0}}, 1'b1} << first_port << 1)
+          - {{(PORTS - 1) {1'b0}}, 1'b1});
+      sent0_s1 <= first_pick;
+      sent1_s1 <= second_pick;
+      sent0_s2 <= sent0_s1;
+      sent1_s2 <= sent1_s1;
+      sent0_s3 <= sent0_s2;
+      sent1_s3 <= sent1_s2;
+    end
   end
 
   // Register the granted reads
