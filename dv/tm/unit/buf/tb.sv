@@ -1,7 +1,5 @@
 // Cell buffer unit testbench
 
-`timescale 1ns / 1ps
-
 class walk_chain;
   int queue;
   int cells[$];
@@ -735,7 +733,13 @@ module tb;
         if (bank_of(tail[8*p+2]) != lineup_bank && !ctx[2].open) q = 8 * p + 2;
       end
       if (q >= 0) s = make_beat(2, q, 1, 1);
-      else s = make_beat(7, 8 * $urandom_range(7, 0) + 7, 20, 0);
+      else begin
+        int filler;
+        filler = 8 * $urandom_range(7, 0) + 7;
+        for (int p = 0; p < PORTS && bank_of(tail[filler]) == lineup_bank; p++)
+        filler = 8 * p + 7;
+        s = make_beat(7, filler, 20, 0);
+      end
     end else if (burst_queues.size() > 0) begin
       int q;
       q = burst_queues.pop_front();
@@ -940,6 +944,7 @@ module tb;
   task automatic lineup(int b);
     int waited;
     int best_before;
+    int lined_up;
     lineup_bank = b;
     waited = 0;
     while (waited < 4000 && (tails_in(b) < CAP || ctx[2].open)) begin
@@ -956,10 +961,11 @@ module tb;
                                                         reserved[b]));
     best_before = max_run_bounded;
     max_run_bounded = 0;
+    lined_up = burst_queues.size();
     while (burst_queues.size() > 0) @(posedge clk);
     wait_cycles(4);
     $display("buf %s: bank %0d, %0d tails written on consecutive cycles, longest run %0d (bound %0d)",
-             phase, b, CAP, max_run_bounded, WRITE_RUN);
+             phase, b, lined_up, max_run_bounded, WRITE_RUN);
     check(max_run_bounded == CAP, $sformatf("longest run %0d, expected the %0d lined-up tails",
                                             max_run_bounded, CAP));
     if (best_before > max_run_bounded) max_run_bounded = best_before;

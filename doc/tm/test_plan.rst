@@ -1,0 +1,207 @@
+Traffic manager test plan
+=========================
+
+The cell buffer (``pal_tm_buf``) and the queue manager (``pal_tm_qm``) have
+testbenches of their own. Each drives one unit alone at its ports, as the
+neighbouring units would within the rules of the traffic manager
+architecture, and judges it against a transaction-level model written from
+the interface specification and the architecture's unit tables
+(``doc/tm/interface.rst`` and ``doc/tm/architecture.rst``), never from the
+RTL. The bound checker of the unit (``dv/tm/checkers``) is compiled in, so
+its assertions run in every test.
+
+Running a test
+--------------
+
+``make tmunit-NAME`` runs one unit testbench on its seeds with the output
+on the terminal, and ``make tm-test`` runs every traffic manager test. The
+tests are listed in ``TM_TESTS`` in ``tm.mk`` and their seeds in
+``TM_SEEDS_<name>``. The file list of each is ``dv/tm/unit/NAME/files.f``,
+and the simulator's command line is in ``tools/``.
+
+A test prints each phase as it starts and the figures it measures, and ends
+with ``PASS`` or with ``$fatal`` and the number of failed checks. Every
+failed check counts, and the first eight failures of each kind are printed
+with the phase and cycle. A cycle watchdog ends a hung test as a failure.
+Add ``+trace`` to the buffer test to print every take and free.
+
+A test listed in ``TM_KNOWN_FAIL`` is a known issue. ``make tm-test`` runs
+it and prints its failures as ``KNOWN FAIL``, but they do not fail the
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 20 54
+
+   * - Test
+     - Seeds
+     - Runtime (one seed)
+     - Result
+   * - ``tmunit-buf``
+     - 1, 2, 3
+     - about 16 s
+     - Fails on every seed (known issue, see Known issues). Every check
+       other than the allocator's choice after a free passes.
+   * - ``tmunit-qm``
+     - 1, 2, 3
+     - about 2 s
+     - Passes.
+
+Cell buffer
+-----------
+
+The testbench (``dv/tm/unit/buf/tb.sv``) plays the ingress and the read
+engine. The ingress stand-in keeps one context per class and the 64 queue
+tails, allocates one cell ahead, and writes each beat to the cell taken
+for it, so the cell taken in a cycle is written two cycles later at full
+rate. It names the written bank one cycle ahead, also for beats that are
+then cut. A take is asserted only while a cell is offered, because
+admission answers a cut otherwise. Cuts come as admission cuts (the bank
+is named and nothing is written) and as abort beats (nothing is named).
+The read engine stand-in walks each port's packets one cell at a time with
+one read in flight per port, issues up to two reads per cycle on banks
+that differ from each other and from the coming write, and leaves the
+second slot to the walker while ``tb_walk_urgent`` is high (nine cycles in
+ten, the tenth standing for a low port).
+
+The model holds the free bitmap, the free cells of each bank, the reserved
+cells of each bank and the bank of the last take, the data and side field
+of every written cell, the port reads in flight and the walker's chains.
+It applies the takes, writes, releases, enqueues, cuts and frees of a
+cycle at its end. In every cycle it checks:
+
+* ``tb_free_cells`` against the model;
+* ``tb_alloc_valid`` high exactly while a cell is free;
+* the bank of ``tb_alloc_cell`` against the allocator's three rules
+  (round robin after the last take's bank, below the cap of 5 reserved
+  cells and off the bank written in the cycle, then without the bank
+  condition, then past the cap), and its row against the lowest free row
+  of that bank;
+* every port read returns exactly 2 cycles after its request, on its
+  slot, with the written data, side field and tag, and frees its cell
+  with the tag's queue;
+* every walker read (seen through the bound checker's ``walk_valid`` and
+  ``walk_cell``) has no port read or write on its bank, comes with at most
+  one port read, and reads the next cell of one of the two oldest chains;
+* every walker free is a cell that the walker read 2 cycles before, for
+  the owner of its chain, and frees each chain cell exactly once;
+* the unwritten last cell of a cut is freed on ``tb_free2`` one cycle
+  after the handover, with its queue;
+* ``tb_walk_urgent`` against the chains held (at least 8 when high, fewer
+  than 10 when low, allowing for the two chains being walked);
+* every run of writes to one bank, while some other bank below the cap
+  has a free cell, is no longer than the bank's reserved cells at the
+  start of the run and no longer than 5.
+
+Every phase ends by finishing the open packets and reading every queue
+empty, and then checks that the walker holds no chain and that 4,032 cells
+are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Phase
+     - What it does
+     - Covers
+   * - ``reset``
+     - Free count and first offer (row 4) out of reset.
+     - Reset state of the bitmaps and reserved cells.
+   * - ``full_rate``
+     - A beat every cycle, all classes interleaved, packets of 1 to 12
+       cells, reads at up to two per cycle, 4,000 cycles.
+     - Full-rate write with two reads per cycle.
+   * - ``cap_lineup``
+     - Steers new tails into bank 5, then bank 12, until the bank holds 5
+       reserved cells, then writes one-cell packets to those 5 queues on
+       consecutive cycles. The run must be exactly 5.
+     - Plan review finding 2 (every tail lined up in one bank), the cap.
+   * - ``capped_only``
+     - Holds 5 tails in bank 5 and fills the buffer with 144-cell
+       packets, so that only the capped bank has free cells and the
+       allocator must take past the cap. Prints the takes past the cap
+       and the longest write run in that state, which has no bound.
+     - Plan review finding 2, the case where only banks at the cap have
+       free cells.
+   * - ``one_cell``
+     - With the buffer full, one read returns. The freed cell must not be
+       offered in its own cycle and must be offered in the next.
+     - A free and a take of one cell (Collisions).
+   * - ``walker_load``
+     - Builds a backlog, then cuts packets while both read slots are in
+       use, until 10 chains wait, then honours ``tb_walk_urgent``.
+     - Cut chains under load, walker urgency.
+   * - ``three_way``
+     - Cuts at a high rate, one port read per cycle aimed at the bank of
+       the oldest chain's next cell. Counts the cycles in which the reads
+       and the write covered every bank the walker could use.
+     - Two reads and the write on one bank (plan corner case), the
+       walker kept off the banks in use.
+   * - ``random_0`` to ``random_3``
+     - Random rates, lengths up to 144 cells, cuts, aborts and class mixes
+       drawn from the seed.
+     - Random traffic on fixed seeds.
+   * - ``reset_mid_traffic``
+     - A reset under load, then traffic again.
+     - Reset in mid-traffic.
+
+Queue manager
+-------------
+
+The testbench (``dv/tm/unit/qm/tb.sv``) plays the ingress's enqueue and
+the buffer's read returns. An enqueue of n cells is followed by at least
+n - 1 idle cycles, because the ingress writes one cell per cycle. Each of
+the eight ports reads the head packet of one of its queues one cell per
+return, with at least three cycles between its returns, so two returns of
+one cycle always belong to two queues. Each packet's last cell carries the
+queue's next tail as NEXT, as the ingress writes it.
+
+The model holds each queue's head, packets, cells and bytes. In every
+cycle it checks, for all 64 queues, ``tq_ready``, ``tq_ready2`` and
+``tq_head`` against the counts after every earlier cycle's events (an
+enqueue or a last return in cycle n shows in cycle n + 1). It checks the
+occupancy window against the queue that ``tr_queue_sel`` held in the cycle
+before, which is chosen at random in every cycle. The specification does
+not say whether the window shows the counts of that cycle or of the next,
+so either is accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Phase
+     - What it does
+     - Covers
+   * - ``one_beat_back_to_back``
+     - Six one-cell packets on queue 29 on consecutive cycles with reads
+       held, then reads and enqueues on that queue together.
+     - Plan review finding 1, back-to-back one-beat packets on one queue.
+   * - ``refill_in_return_cycle``
+     - Six times, a packet of 1 to 3 cells on queue 45 is read while the
+       next one is enqueued in the cycle of its last return. The test
+       counts these meetings and fails without one.
+     - A packet enqueued while the queue's only packet is being read
+       (Collisions, an enqueue and a last return on one queue).
+   * - ``random``
+     - Four draws of length, enqueue rate and read rate on all 64 queues,
+       5,000 cycles each.
+     - Head advance from the returned NEXT, counts, random traffic.
+   * - ``reset_mid_traffic``
+     - A reset under load, then traffic again.
+     - Reset in mid-traffic.
+
+Known issues
+------------
+
+* ``tmunit-buf`` fails on every seed. A cell freed in a cycle is not seen
+  by the allocator until two cycles later, so it offers a higher row of
+  the bank, skips a bank whose only free cell was just freed, and holds
+  ``tb_alloc_valid`` low for a cycle when the only free cell of a full
+  buffer was just freed. The architecture requires the freed cell to be
+  offered from the next cycle. The allocator's round robin, its cap, the
+  write-run bound and every other check pass.
+* The testbenches were built and run in the simulator only. Their build
+  under Verilator for coverage is described under Verilator.
+* The unit tests check the write-run bound in the buffer alone. The no-gap
+  rule at the ports, which rests on it, needs the top-level test of the
+  same pattern.
