@@ -162,8 +162,11 @@ cycle it checks, for all 64 queues, ``tq_ready``, ``tq_ready2`` and
 enqueue or a last return in cycle n shows in cycle n + 1). It checks the
 occupancy window against the queue that ``tr_queue_sel`` held in the cycle
 before, which is chosen at random in every cycle. The specification does
-not say whether the window shows the counts of that cycle or of the next,
-so either is accepted.
+not say whether the window shows that queue's counts at the start of the
+cycle before or at the start of its own cycle, so each cycle may match
+either, but the test fails if the unit mixes the two readings. It prints
+how often each reading did not match (the unit keeps to the counts of the
+cycle before).
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +203,15 @@ Known issues
   buffer was just freed. The architecture requires the freed cell to be
   offered from the next cycle. The allocator's round robin, its cap, the
   write-run bound and every other check pass.
-* The testbenches were built and run in the simulator only. Their build
-  under Verilator for coverage is described under Verilator.
+* Both testbenches build under Verilator 5.052 (``--binary --timing
+  --assert``) with their bound checkers, and seed 1 of each was run there
+  with the same results as in the simulator. ``make coverage`` does not
+  run them yet, because its script knows only the bridge's and the flit
+  link's testbenches.
+* Neither unit test makes an access in the first cycle after a reset,
+  because neither neighbour of these units can (the ingress takes no beat
+  at the first edge after reset). Traffic starts again in the second
+  cycle. The top-level reset tests cover the first cycle.
 * The unit tests check the write-run bound in the buffer alone. The no-gap
   rule at the ports, which rests on it, needs the top-level test of the
   same pattern.

@@ -71,6 +71,8 @@ module tb;
   int prev_bytes;
   int prev_sel;
   bit window_ok;
+  int window_not_now;
+  int window_not_before;
 
   // Read side: one packet per port, one cell in flight
   int port_queue[PORTS];
@@ -141,9 +143,15 @@ module tb;
     // The window shows the queue selected in the cycle before, its counts of
     // that cycle or of this one
     if (prev_sel >= 0) begin
-      window_ok = (tq_occ_cells == cells[prev_sel] && tq_occ_pkts == pkts[prev_sel] &&
-                 tq_occ_bytes == bytes[prev_sel]) ||
-          (tq_occ_cells == prev_cells && tq_occ_pkts == prev_pkts && tq_occ_bytes == prev_bytes);
+      bit shows_now;
+      bit shows_before;
+      shows_now = tq_occ_cells == cells[prev_sel] && tq_occ_pkts == pkts[prev_sel] &&
+          tq_occ_bytes == bytes[prev_sel];
+      shows_before = tq_occ_cells == prev_cells && tq_occ_pkts == prev_pkts &&
+          tq_occ_bytes == prev_bytes;
+      if (!shows_now) window_not_now++;
+      if (!shows_before) window_not_before++;
+      window_ok = shows_now || shows_before;
       check(window_ok, $sformatf(
             "window of queue %0d shows %0d cells %0d packets %0d bytes, model %0d %0d %0d",
             prev_sel, tq_occ_cells, tq_occ_pkts, tq_occ_bytes, cells[prev_sel], pkts[prev_sel],
@@ -345,6 +353,8 @@ module tb;
     cycle = 0;
     errors = 0;
     checks = 0;
+    window_not_now = 0;
+    window_not_before = 0;
     forced_queue = -1;
     refill_queue = -1;
     enq_gap = 0;
@@ -418,6 +428,10 @@ module tb;
     wait_cycles(1000);
     drain();
 
+    // The window must keep to one of the two readings in every cycle
+    $display("qm: window differs from the counts of its own cycle in %0d cycles, of the cycle before in %0d",
+             window_not_now, window_not_before);
+    check(window_not_now == 0 || window_not_before == 0, "window mixes the two readings");
     $display("qm: %0d enqueues, %0d returns, %0d checks, %0d failed", enqueues, returns, checks,
              errors);
     if (errors == 0) $display("PASS: pal_tm_qm unit test");
