@@ -76,10 +76,13 @@ cycle at its end. In every cycle it checks:
   (round robin after the last take's bank, below the cap of 5 reserved
   cells and off the bank written in the cycle, then without the bank
   condition, then past the cap), and its row against the lowest free row
-  of that bank;
+  of that bank. The reset value of the round-robin pointer is not
+  specified, so until the first take after a reset any bank that the
+  rules allow is accepted;
 * every port read returns exactly 2 cycles after its request, on its
   slot, with the written data, side field and tag, and frees its cell
-  with the tag's queue;
+  with the tag's queue, and nothing else returns on ``tb_rd0`` or
+  ``tb_rd1``, so no walker read reaches a port;
 * every walker read (seen through the bound checker's ``walk_valid`` and
   ``walk_cell``) has no port read or write on its bank, comes with at most
   one port read, and reads the next cell of one of the two oldest chains;
