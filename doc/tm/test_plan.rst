@@ -134,6 +134,12 @@ are free.
      - Builds a backlog, then cuts packets while both read slots are in
        use, until 10 chains wait, then honours ``tb_walk_urgent``.
      - Cut chains under load, walker urgency.
+   * - ``walker_every_packet``
+     - Three-beat packets at the full ingress rate, every one cut at its
+       last beat (by admission or by an abort beat), reads at up to two
+       per cycle. Prints the most chains held at once.
+     - Cuts at the full ingress rate and the walker's chain FIFO, which
+       the bound checker asserts never overflows.
    * - ``three_way``
      - Cuts at a high rate, one port read per cycle aimed at the bank of
        the oldest chain's next cell. Counts the cycles in which the reads

@@ -212,6 +212,8 @@ module tb;
   bit fill_mode;
   int fill_queue;
   int steer_walker;
+  bit cut_last;
+  int most_chains;
   bit class_clear;
   bit trace;
 
@@ -479,6 +481,7 @@ module tb;
       if (any && blocked) walker_blocked++;
     end
     if (chains.size() > 0 && ts_rd0_valid && ts_rd1_valid) both_slots_with_chains++;
+    if (chains.size() > most_chains) most_chains = chains.size();
 
     // Urgent while 8 or more chains are held, give or take the two being walked
     begin
@@ -759,7 +762,13 @@ module tb;
         was_open = ctx[c].open;
         s = make_beat(c, 8 * $urandom_range(PORTS - 1, 0) + c, $urandom_range(len_max, len_min),
                       draining);
-        if (!draining && $urandom_range(999, 0) < cut_rate) s.cut = 1;
+        if (!draining && cut_last && s.last && !s.first) begin
+          if ($urandom_range(1, 0) == 0) s.cut = 1;
+          else begin
+            s.abort = 1;
+            s.named = 0;
+          end
+        end else if (!draining && $urandom_range(999, 0) < cut_rate) s.cut = 1;
         else if (!draining && was_open && $urandom_range(999, 0) < abort_rate) begin
           s.abort = 1;
           s.named = 0;
@@ -981,6 +990,8 @@ module tb;
     fill_mode = 0;
     draining = 0;
     steer_walker = 0;
+    cut_last = 0;
+    most_chains = 0;
     class_mask = 8'hFF;
     max_run_bounded = 0;
     max_run_any = 0;
@@ -1054,6 +1065,17 @@ module tb;
     wait_cycles(3000);
     check(both_slots_with_chains > 0, "no cycle with both read slots busy while chains waited");
     drain();
+
+    phase = "walker_every_packet";
+    $display("buf %s: every packet of 3 beats cut at its last beat at the full ingress rate",
+             phase);
+    set_traffic(100, 3, 3, 0, 0, 2, 1);
+    cut_last = 1;
+    most_chains = 0;
+    wait_cycles(3000);
+    cut_last = 0;
+    drain();
+    $display("buf %s: at most %0d chains held at once", phase, most_chains);
 
     phase = "three_way";
     $display("buf %s: reads and the write aimed at the walker's banks", phase);
