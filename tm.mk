@@ -20,8 +20,11 @@ TM_SEEDS_buf ?= 1 2 3
 TM_SEEDS_qm ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known
-# issues. Their failures are reported but do not fail tm-test.
+# issues. A run of one of them counts as a known failure, which does not
+# fail tm-test, only when it finished and every kind of failure it printed
+# matches TM_KNOWN_KINDS_<name>.
 TM_KNOWN_FAIL := buf
+TM_KNOWN_KINDS_buf := failures of: offer (row|bank|valid)$$
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS :=
@@ -138,7 +141,10 @@ $(BUILD)/tmtest/%.result:
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
 	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/tmtest/$*.log 2>&1; then \
 	  echo "PASS $$kind $$name seed $$seed" > $@; \
-	elif echo " $(TM_KNOWN_FAIL) " | grep -q " $$name "; then \
+	elif echo " $(TM_KNOWN_FAIL) " | grep -q " $$name " \
+	  && grep -q 'checks failed' $(BUILD)/tmtest/$*.log \
+	  && grep -q 'failures of:' $(BUILD)/tmtest/$*.log \
+	  && ! grep 'failures of:' $(BUILD)/tmtest/$*.log | grep -v -E -q '$(TM_KNOWN_KINDS_$(word 2,$(subst -, ,$*)))'; then \
 	  echo "KNOWN FAIL $$kind $$name seed $$seed, a listed known issue (see $(BUILD)/tmtest/$*.log)" > $@; \
 	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/tmtest/$*.log)" > $@; fi; \
 	cat $@

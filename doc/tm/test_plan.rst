@@ -26,8 +26,10 @@ with the phase and cycle. A cycle watchdog ends a hung test as a failure.
 Add ``+trace`` to the buffer test to print every take and free.
 
 A test listed in ``TM_KNOWN_FAIL`` is a known issue. ``make tm-test`` runs
-it and prints its failures as ``KNOWN FAIL``, but they do not fail the
-target.
+it and prints a failing run as ``KNOWN FAIL``, which does not fail the
+target, but only when the run finished and every kind of failure it
+printed matches the test's ``TM_KNOWN_KINDS_<name>``. Any other failure of
+that test, a watchdog expiry included, fails the target.
 
 .. list-table::
    :header-rows: 1
