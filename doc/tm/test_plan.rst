@@ -41,7 +41,7 @@ that test, a watchdog expiry included, fails the target.
      - Result
    * - ``tmunit-buf``
      - 1, 2, 3
-     - about 16 s
+     - about 3 s
      - Fails on every seed (known issue, see Known issues). Every check
        other than the allocator's choice after a free passes.
    * - ``tmunit-qm``
