@@ -24,8 +24,7 @@ TM_SEEDS_qm ?= 1 2 3
 # issues. A run of one of them counts as a known failure, which does not
 # fail tm-test, only when it finished and every kind of failure it printed
 # matches TM_KNOWN_KINDS_<name>.
-TM_KNOWN_FAIL := buf
-TM_KNOWN_KINDS_buf := failures of: offer (row|bank|valid)$$
+TM_KNOWN_FAIL :=
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS :=

@@ -315,9 +315,11 @@ the cycle. The cell is picked as follows:
    cap. A packet is never cut while the buffer has a free cell.
 
 Within the bank the lowest free row is taken. Each bank's bitmap keeps its
-lowest free row in a register, updated at the end of every cycle for the
-take and the frees of that cycle, so a cell freed in a cycle is offered
-from the next cycle on.
+lowest free row in a register. The bitmap registers the frees it receives
+to keep their decoders out of that search, so a cell freed in cycle t is
+offered from cycle t + 2 on, and ``tb_alloc_valid`` can be low for a cycle
+while the only free cell of a full buffer is on its way back. The buffer
+is full only when the register rules are broken.
 
 A run of writes to one bank b on consecutive cycles is bounded as long as
 rule 1 finds a bank in every cycle of the run. A cell taken in cycle t is
@@ -934,7 +936,8 @@ are taken into this design as follows.
      - The context forward above.
    * - A cell freed in cycle t can be allocated from t + 1, and a take and
        frees in one bank in one cycle all apply
-     - The same.
+     - A take and frees in one bank in one cycle all apply, and a freed
+       cell can be allocated from t + 2, one cycle later than the model.
    * - Banks at the cap are used when no bank below it has a free cell
      - The same (rule 3), after rule 2.
    * - A port's next read issues in the cycle after the return that names

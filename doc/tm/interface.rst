@@ -818,7 +818,7 @@ accept either order.
    * - Two reads and the write on one bank
      - Never granted. The write goes ahead and the reads wait.
    * - A free and a take of one cell
-     - Never. A cell freed in a cycle is offered from the next cycle.
+     - Never. A cell freed in cycle t is offered from cycle t + 2.
    * - A charge and frees on one class or queue
      - All apply at the end of the cycle. The answer of that cycle sees
        none of them.

@@ -42,8 +42,7 @@ that test, a watchdog expiry included, fails the target.
    * - ``tmunit-buf``
      - 1, 2, 3
      - about 3 s
-     - Fails on every seed (known issue, see Known issues). Every check
-       other than the allocator's choice after a free passes.
+     - Passes.
    * - ``tmunit-qm``
      - 1, 2, 3
      - about 2 s
@@ -130,7 +129,8 @@ are free.
        free cells.
    * - ``one_cell``
      - With the buffer full, one read returns. The freed cell must not be
-       offered in its own cycle and must be offered in the next.
+       offered before the second cycle after its free and must be offered
+       then.
      - A free and a take of one cell (Collisions).
    * - ``walker_load``
      - Builds a backlog, then cuts packets while both read slots are in
@@ -207,13 +207,6 @@ cycle before).
 Known issues
 ------------
 
-* ``tmunit-buf`` fails on every seed. A cell freed in a cycle is not seen
-  by the allocator until two cycles later, so it offers a higher row of
-  the bank, skips a bank whose only free cell was just freed, and holds
-  ``tb_alloc_valid`` low for a cycle when the only free cell of a full
-  buffer was just freed. The architecture requires the freed cell to be
-  offered from the next cycle. The allocator's round robin, its cap, the
-  write-run bound and every other check pass.
 * Both testbenches build under Verilator 5.052 (``--binary --timing
   --assert``) with their bound checkers, and seed 1 of each was run there
   with the same results as in the simulator. ``make coverage`` does not

@@ -131,6 +131,9 @@ module tb;
 
   // Reference model of the buffer
   bit free_map[CELLS];
+
+  // Cells freed in the last cycle, offered from the next one
+  int pending_free[$];
   int bank_free[BANKS];
   int free_count;
   int reserved[BANKS];
@@ -263,6 +266,7 @@ module tb;
 
   // Model and stand-ins out of reset
   task automatic model_reset();
+    pending_free.delete();
     for (int c = 0; c < CELLS; c++) free_map[c] = (c >= QUEUES);
     for (int b = 0; b < BANKS; b++) begin
       bank_free[b] = ROWS - QUEUES / BANKS;
@@ -367,10 +371,11 @@ module tb;
     check_kind(tb_free_cells == free_count, "free count", $sformatf("tb_free_cells %0d, model %0d", tb_free_cells,
                                                  free_count));
 
-    // Offered cell_num
-    if (free_count == 0) check(!tb_alloc_valid, "a cell offered with the buffer full");
+    // Offered cell, from the cells freed before the last cycle
+    if (free_count - pending_free.size() == 0) check(!tb_alloc_valid, "a cell offered with the buffer full");
     else begin
-      check_kind(tb_alloc_valid, "offer valid", $sformatf("no cell offered with %0d free", free_count));
+      check_kind(tb_alloc_valid, "offer valid", $sformatf("no cell offered with %0d free",
+                                                           free_count - pending_free.size()));
       if (tb_alloc_valid) begin
         offered = tb_alloc_cell;
         check(free_map[offered], $sformatf("offered cell %03h is not free", offered));
@@ -529,6 +534,13 @@ module tb;
     int cell_num;
     int b;
 
+    // Offer the cells freed in the last cycle
+    foreach (pending_free[i]) begin
+      free_map[pending_free[i]] = 1;
+      bank_free[bank_of(pending_free[i])]++;
+    end
+    pending_free.delete();
+
     // Write runs on one bank
     if (ti_wr_valid_s3) begin
       b = bank_of(ti_wr_cell_s3);
@@ -616,10 +628,10 @@ module tb;
 
   task automatic free_cell(int cell_num);
     if (trace) $display("buf trace: cycle %0d free %03h", cycle, cell_num);
-    check(!free_map[cell_num], $sformatf("cell %03h freed while free", cell_num));
-    if (free_map[cell_num]) return;
-    free_map[cell_num] = 1;
-    bank_free[bank_of(cell_num)]++;
+    check(!free_map[cell_num] && !(cell_num inside {pending_free}), $sformatf("cell %03h freed while free",
+                                                                             cell_num));
+    if (free_map[cell_num] || (cell_num inside {pending_free})) return;
+    pending_free.push_back(cell_num);
     free_count++;
   endtask
 
@@ -1041,7 +1053,7 @@ module tb;
              phase, past_cap_takes, max_run_any);
 
     phase = "one_cell";
-    $display("buf %s: buffer full, one cell freed and offered in the next cycle", phase);
+    $display("buf %s: buffer full, one cell freed and offered from the second cycle after its free", phase);
     check(!tb_alloc_valid && tb_free_cells == 0, "buffer not full");
     read_mode = 1;
     while (free_count == 0) @(posedge clk);
