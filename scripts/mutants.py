@@ -60,7 +60,7 @@ BLOCKS = {
             "qm": "tmunit-qm",
             "sch": "tmunit-sch",
             "out": "tmunit-out",
-            "regs": "tmtop-regs",
+            "regs": "tmtop-smoke",
         },
         "file_tests": {},
     },
