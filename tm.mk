@@ -30,7 +30,7 @@ TM_KNOWN_FAIL :=
 TM_TOP_TESTS :=
 
 # Units whose share of the mutant table has joined CI
-TM_MUTANT_UNITS :=
+TM_MUTANT_UNITS := buf qm
 
 # Fixed seeds, overridable per test as TM_SEEDS_<name>
 tm_seeds_of = $(or $(TM_SEEDS_$(1)),$(SEEDS))

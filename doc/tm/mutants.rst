@@ -54,3 +54,22 @@ only add rows.
      - registers
      - ``tmtop-smoke``
      - 1 control, 2 data
+
+Results
+-------
+
+The rows of the cell buffer and the queue manager have joined CI. Each
+other unit's rows join when its unit test passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Result
+   * - 11 to 13, 15 to 18
+     - Killed by their unit tests.
+   * - 14
+     - Survives and is waived. The fault writes the pad bits above the
+       side field in the side macro's row as ones, and those bits are never
+       read, so no output can change.
