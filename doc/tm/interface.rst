@@ -506,7 +506,15 @@ the read of its next cell in flight.
 * No gap. At the start the second cell returns within 2 cycles, and the
   third cell's read is granted then. After a delay W, the third cell is
   held 6 + W cycles after the start decision, and it is needed 16 cycles
-  after it. The rule covers W up to 10, and W is 9.
+  after it. The rule covers W up to 10, and W is 9. Each later cell adds
+  8 beats of time and 3 cycles of read turnaround, so the delays of a
+  packet's reads from its third on may add up to 10 cycles plus 5 for
+  every read after the third (15 for the third and fourth together). Two
+  reads in a row that each wait 9 cycles exceed that and leave a gap,
+  which the port output's unit test ``tmunit-out_late`` shows. The read
+  engine serves low ports first, so a port's delays that long do not come
+  in a row unless write runs are aimed at consecutive cells of one port
+  while every other port is low, and no test has reached that.
 * Pause. A port commits only while it holds fewer than 3 cells, so at
   most 16 beats are ahead of a new packet. The last packet of a class that
   can be committed after its pause is sampled high at edge P is committed
