@@ -189,8 +189,8 @@ module pal_tm_sch_port (
   assign more = ret_valid && !ret_eop;
   assign commit_cell = heads[prop_class*CELL_W+:CELL_W];
   assign want = room && (commit || (busy && (need || more)));
-  assign want_cell = commit ? commit_cell : (more ? ret_next : next_cell);
-  assign want_class = commit ? prop_class : cur_class;
+  assign want_cell = busy ? (more ? ret_next : next_cell) : commit_cell;
+  assign want_class = busy ? cur_class : prop_class;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
