@@ -304,28 +304,25 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 41
+     - 42
    * - Worst path slack before buffering
-     - -216.0
+     - -211.2
    * - Total negative slack before buffering
-     - -976.7
+     - -4,230.8
    * - Cells
-     - 146,876
+     - 146,164
    * - Registers
-     - 26,064
+     - 26,057
    * - Cell area
-     - 89,152.4
+     - 89,156.2
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-By the estimate, the worst path of the full design runs between two
-class-length registers of the transmit cell queue (``u_adm.u_queue``). The
-admission accounting's paths are not among the four latest paths between
-registers that the estimate lists, the last of which has 115 ps of slack.
-Before buffering, two units have paths that miss the clock, and their worst
-paths are these:
+These figures are from the RTL of release 1.1, with the stop at link fall
+and the restructured admission accounting together. Before buffering, two
+units have paths that miss the clock:
 
 .. list-table::
    :header-rows: 1
@@ -333,23 +330,26 @@ paths are these:
 
    * - Slack
      - Path
-   * - -216.0
-     - Replay controller, ``next_seq`` to ``rp_rpl_valid`` (``u_rpl``)
-   * - -97.4
-     - Admission accounting, from a class's free count through the free-pool
-       sum to the free-pool register (``u_adm.u_acct``)
+   * - -211.2
+     - The packer's dequeue class (``u_pack.u_sched.pk_deq_class``) into
+       the cache entries of the transmit cell queue (``u_adm.u_queue``), a
+       path of 18 cells whose delay is mostly the class's fanout
+   * - -124.4
+     - Replay controller (``u_rpl``)
 
-The admission accounting no longer limits the estimate. Its pool sums were
-the worst path at +4 ps by the estimate and -224.7 ps before buffering, and
-were restructured for timing: a MIN change is staged one cycle ahead with
-its pool change formed from flops, the frees and alphas are registered at
-the unit's ports, and the totals are formed for both answers to a grant
-request, which picks between them last. The figures still move by tens
-of ps between runs on nearly the same RTL, because synthesis restructures
-the design differently each time. On the last five revisions of this
-restructuring, the accounting's worst path before buffering lay between
--41 and -270 ps, and the estimate of the whole design between +9 and
-+66 ps.
+The margin of 42 ps on the estimate misses the aim of 125 ps (5% of the
+period). The admission accounting's pool sums, the worst path of release
+1.0 at +4 ps by the estimate and -224.7 ps before buffering, were
+restructured for timing in two steps: a MIN change is staged one cycle
+ahead with its pool change formed from flops, the frees and alphas are
+registered at the unit's ports, and the totals are formed for both answers
+to a grant request, which picks between them last. The accounting no
+longer holds the worst path, which moved to the cell queue and the replay
+controller. The figures move by tens of ps between runs on nearly the same
+RTL, because synthesis restructures the design differently each time. On
+the last five revisions of the restructuring, the accounting's worst path
+before buffering lay between -41 and -270 ps, and the estimate of the
+whole design between +9 and +85 ps.
 
 Synthesis of each unit alone (``make synth-units``), on the RTL in this
 tree. The adm row was measured again with ``make synth-adm`` after the
