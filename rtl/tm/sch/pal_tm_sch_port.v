@@ -181,15 +181,14 @@ module pal_tm_sch_port (
   assign last_return = ret_valid && ret_eop;
   assign commit = prop_valid && choose_ok && !busy;
 
-  // Read of the next cell, from the return of this cycle where there is one.
-  // The start rule of the port output counts on this read being in flight a
-  // cycle after the return, for the latency target.
+  // Read of the next cell, from the register that its return loads, so that
+  // no path runs from a read's return to the next grant
   wire more;
   wire [CELL_W-1:0] commit_cell;
   assign more = ret_valid && !ret_eop;
   assign commit_cell = heads[prop_class*CELL_W+:CELL_W];
-  assign want = room && (commit || (busy && (need || more)));
-  assign want_cell = busy ? (more ? ret_next : next_cell) : commit_cell;
+  assign want = room && (commit || (busy && need));
+  assign want_cell = busy ? next_cell : commit_cell;
   assign want_class = busy ? cur_class : prop_class;
 
   always @(posedge clk or negedge rst_n) begin
@@ -207,10 +206,10 @@ module pal_tm_sch_port (
       end else if (last_return) begin
         busy <= 1'b0;
         need <= 1'b0;
-      end else if (grant) begin
-        need <= 1'b0;
       end else if (more) begin
         need <= 1'b1;
+      end else if (grant) begin
+        need <= 1'b0;
       end
     end
   end
