@@ -221,7 +221,9 @@ ingress beat in cycle 0.
      - First beat on the port's ``m_axis``.
 
 The unloaded latency from the last ingress beat to the first port beat is
-11 cycles, against a target of at most 12. The steps add up as below.
+11 cycles for a one-cell packet, against a target of at most 12. A longer
+packet starts a cycle later, when the read of its second cell is issued in
+cycle 11. The steps add up as below.
 
 .. list-table::
    :header-rows: 1
@@ -345,8 +347,10 @@ Read engine
 Each port walks its current packet cell by cell. A port wants a read when
 it has a chosen packet with a known next cell, no read in flight, and
 ``to_room`` for the port is high. A read returns its side field two cycles
-after its request, and the next read of the port is granted in that cycle,
-so a port reads at most one cell every three cycles.
+after its request. The return loads the port's next cell into a register,
+and the next read of the port can be granted from the cycle after, so no
+path runs from a return to a grant and a port reads at most one cell every
+four cycles.
 
 In every cycle the engine grants up to two reads for the next cycle. The
 two banks must differ from each other and from ``ti_wr_bank_s2``. Ports

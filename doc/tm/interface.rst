@@ -486,8 +486,8 @@ Read delay
 
 A port reads its packet one cell at a time, because each read needs the
 side field of the one before. A read returns two cycles after its request,
-and the next read of the port is granted in the cycle it returns, so a
-port reads at most one cell every three cycles. Ports in the middle of a
+and the next read of the port can be granted from the cycle after it
+returns, so a port reads at most one cell every four cycles. Ports in the middle of a
 packet that hold fewer than 16 beats (low ports) are served first, two
 reads per cycle. A low port's read waits at most 5 cycles for writes to
 its bank and at most 4 cycles behind the seven other ports, so the read
@@ -504,12 +504,13 @@ packet's last cell, or holds one of its cells and either a second cell or
 the read of its next cell in flight.
 
 * No gap. At the start the second cell returns within 2 cycles, and the
-  third cell's read is granted then. After a delay W, the third cell is
-  held 6 + W cycles after the start decision, and it is needed 16 cycles
-  after it. The rule covers W up to 10, and W is 9. Each later cell adds
-  8 beats of time and 3 cycles of read turnaround, so the delays of a
-  packet's reads from its third on may add up to 10 cycles plus 5 for
-  every read after the third (15 for the third and fourth together). Two
+  third cell's read can be granted a cycle later. After a delay W, the
+  third cell is held 7 + W cycles after the start decision, and it is
+  needed 16 cycles after it. The rule covers W up to 9, and W is 9. Each
+  later cell adds 8 beats of time and 4 cycles of read turnaround, so the
+  delays of a packet's reads from its third on may add up to 9 cycles plus
+  4 for every read after the third (13 for the third and fourth
+  together). Two
   reads in a row that each wait 9 cycles exceed that and leave a gap,
   which the port output's unit test ``tmunit-out_late`` shows. The read
   engine serves low ports first, so a port's delays that long do not come
@@ -521,17 +522,20 @@ the read of its next cell in flight.
   in cycle P + 2, and presents its first beat at most 7 + 2W cycles after
   P (25 at W = 9), or after the 16 beats ahead of it. Both are within 32.
 * Latency. With nothing else in the block, a packet's first port beat is
-  in cycle 11 after its last ingress beat (see Latency), within 12.
+  in cycle 11 or 12 after its last ingress beat (see Latency), within 12.
 
 Latency
 -------
 
 With the block otherwise idle, the port's FIFO empty, the class not
-paused and the shapers holding tokens, the first beat of a packet is
-presented on its port 11 cycles after its last ingress beat: the beat
-transfers at edge ``n`` and the port's first beat is sampled, with
-``m_axis_tvalid`` high, at edge ``n + 11``. The target is at most 12
-cycles, for packets of 60 to 9,216 bytes.
+paused and the shapers holding tokens, the first beat of a one-cell packet
+(1 to 64 bytes) is presented on its port 11 cycles after its last ingress
+beat: the beat transfers at edge ``n`` and the port's first beat is
+sampled, with ``m_axis_tvalid`` high, at edge ``n + 11``. A longer packet
+starts one cycle later, at edge ``n + 12``, because the start rule waits
+for the read of its second cell, which is requested in the cycle after
+the first cell returns. The target is at most 12 cycles, for packets of 60
+to 9,216 bytes.
 
 Registers
 ---------
