@@ -10,7 +10,7 @@ include syn/syn.mk
 include syn/pnr.mk
 TOP ?= pal_bridge
 FILES ?= rtl/pal_bridge.f
-MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v dv/models/fakeram7_256x32.v
+MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v
 
 # Unit testbenches in dv/unit/<name>; top-level tests share dv/top and are
 # chosen by the plusarg +test=<name>
