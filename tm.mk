@@ -18,6 +18,18 @@ TM_TOP := pal_tm
 # Unit testbenches in dv/tm/unit/<name>, run as tmunit-<name>
 TM_TESTS :=
 
+# Scheduler with port outputs, and the port outputs alone
+TM_TESTS += sch out
+TM_SEEDS_sch := 1 2 3
+TM_SEEDS_out := 1 2 3
+
+# Known issue: out_late delays two reads in a row by the read engine's worst
+# delay, and only its gap check may fail
+TM_TESTS += out_late
+TM_SEEDS_out_late := 1
+TM_KNOWN_FAIL += out_late
+TM_KNOWN_KINDS_out_late := failures of: no gap$$
+
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS :=
 

@@ -731,13 +731,32 @@ module tb;
     end
     run(4 * 1152 + 400);
     for (int p = 0; p < PORTS; p++) begin
-      $display("%s: port %0d longest wait from a return to its next read %0d cycles, %0d gaps", phase, p,
+      $display("%s: port %0d longest wait from a return to its next read %0d cycles (waits for room included), %0d gaps", phase, p,
                rd_wait_max[p], mon_gaps[p]);
       if (mon_gaps[p] != 0) fail($sformatf("port %0d dropped TVALID %0d times inside a packet", p, mon_gaps[p]));
     end
     if (bytes_queue[0] != 4 * JUMBO)
       fail($sformatf("port 0 sent %0d bytes of its four jumbo packets", bytes_queue[0]));
     drain(20000);
+
+    // Every port starts jumbo packets at once, so all eight are low together
+    phase = "aligned_all";
+    set_defaults();
+    reset_units();
+    write_mode = 3;
+    for (int c = 1; c < CLASSES; c++) fill_class[c] = 1'b0;
+    size_mode = 5;
+    fill_depth = 2;
+    fill_on = 1'b1;
+    clear_figures();
+    $display("%s: all eight ports start jumbo packets together, write runs aimed at port 0", phase);
+    run(8000);
+    for (int p = 0; p < PORTS; p++) begin
+      $display("%s: port %0d longest wait from a return to its next read %0d cycles (waits for room included), %0d gaps",
+               phase, p, rd_wait_max[p], mon_gaps[p]);
+      if (mon_gaps[p] != 0) fail($sformatf("port %0d dropped TVALID %0d times inside a packet", p, mon_gaps[p]));
+    end
+    drain(40000);
   endtask
 
   task automatic dwrr_shares(input string name, input int mode, input int base, input int ports,

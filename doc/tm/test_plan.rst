@@ -1,0 +1,266 @@
+Traffic manager test plan
+=========================
+
+The hardest units of the traffic manager have testbenches of their own.
+Each drives its units at their ports as the neighbouring units would, and
+judges them against models written from the interface specification and
+the architecture's unit tables (``doc/tm/interface.rst`` and
+``doc/tm/architecture.rst``), never from the RTL. The bound checkers of
+the units under test (``dv/tm/checkers``) are compiled in, so their
+assertions run in every test.
+
+Running a test
+--------------
+
+``make tmunit-NAME`` runs one unit testbench on its seeds with the output
+on the terminal, and ``make tm-test`` runs every traffic manager test. The
+tests are listed in ``TM_TESTS`` in ``tm.mk`` and their seeds in
+``TM_SEEDS_<name>``. The file list of each is ``dv/tm/unit/NAME/files.f``,
+and the simulator's command line is in ``tools/``. A test prints each
+phase as it starts and the figures it measures, and ends with ``PASS`` or
+with ``$fatal`` and the number of failed checks. A cycle watchdog ends a
+hung test as a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - Test
+     - Seeds
+     - Runtime (one seed)
+     - Result
+   * - ``tmunit-sch``
+     - 1, 2, 3
+     - about 5 s
+     - Passes.
+   * - ``tmunit-out``
+     - 1, 2, 3
+     - under 1 s
+     - Passes.
+   * - ``tmunit-out_late``
+     - 1
+     - under 1 s
+     - Fails (known issue, see Known issues).
+
+Scheduler and port outputs
+--------------------------
+
+The read engine's throughput and the no-gap rule depend on both
+``pal_tm_sch`` and ``pal_tm_out``, so ``dv/tm/unit/sch/tb.sv`` wires the two
+units together as the block does, and stands in for the cell buffer and
+the queue manager. You can therefore read its throughput and gap figures
+as those of the real read path, with only the buffer's banks modelled.
+The port outputs are also tested alone (next section), where the read
+delays can be set exactly.
+
+The buffer and queue model holds every cell's queue, packet, position,
+next cell and end-of-packet bit, the free cells of each bank, and per
+queue the head, the empty tail cell and the packets held. A packet is
+enqueued as one chain from the queue's tail cell with a new empty tail,
+as the ingress builds it. ``tq_ready``, ``tq_ready2`` and ``tq_head`` are
+registered from the model, so an enqueue or an end-of-packet return in
+cycle n shows in cycle n + 1. Every read returns its cell's data, side
+field and tag exactly two cycles after its request, and the cell is freed
+then. ``ti_wr_bank_s2`` is driven separately from the enqueues, with a
+write on every cycle in round-robin bank order unless a phase says
+otherwise, because packets are enqueued faster than one ingress could
+write them in order to keep every queue backlogged.
+
+In every cycle the testbench checks the following:
+
+* every read is of a cell that holds a packet, of the queue named in its
+  tag, and is the next cell of its port's packet, or the head cell of a
+  queue with a packet when the port starts one;
+* the two reads of a cycle are on different banks (the bound checker
+  checks the write bank, the two ports and the return timing);
+* every beat on every port belongs to the next packet of its queue, with
+  the right bytes, TKEEP and TLAST;
+* TVALID never drops inside a packet;
+* ``ts_qcfg_rate`` and ``ts_qcfg_burst`` read back each queue shaper
+  setting after it is written;
+* at the end of each phase, with the sources stopped and pause released,
+  every packet enqueued has been sent.
+
+The units are reset between phases, so that deficits and buckets start
+from their reset values. The figures below are from seeds 1 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Phase
+     - Stimulus and check
+     - Measured (``make tmunit-sch``)
+   * - thru64, thru65, thrumix
+     - Requirement: each port sends on at least 99% of the cycles on
+       which its TREADY is high and it has work, over 20,000 cycles.
+       Every queue of every port is kept at 3 packets of 64 bytes, 65
+       bytes, or 60 to 1,518 bytes with 5% of 9,216 bytes. A cycle counts
+       as one with work when TREADY is high and one of the port's queues
+       holds a packet or TVALID is high. Pause and shaping are off.
+     - Lowest port 100.00% (64 bytes), 99.99% (65 bytes) and 100.00%
+       (mixed) on every seed.
+   * - aligned
+     - Review finding 2. Port 0 reads four 9,216-byte packets while the
+       other seven ports send 65-byte packets. The write bank is held on
+       the bank of port 0's next cell for runs of 5 writes
+       (``PAL_TM_WRITE_RUN``), one run after another on different banks,
+       which is what the aligned tails give with the allocator's cap. The
+       no-gap check runs on every port.
+     - No gap on any port. Longest wait from a return to the port's next
+       read 19 to 24 cycles, waits for FIFO room included.
+   * - aligned_all
+     - The same write runs, aimed at port 0, while all eight ports start
+       9,216-byte packets together, so that every port is low at once.
+     - No gap on any port.
+   * - dwrr
+     - Requirement: each class's share of a port's bytes is within 2% of
+       its quantum's share over 20,000 cycles, with mixed sizes. Every
+       class on every port is backlogged with 60 to 1,518-byte packets,
+       QUANTUM[c] = 256 (c + 1), so classes 0 to 3 have quanta below the
+       largest packet. The check takes 2% as 2 percentage points of the
+       port's bytes.
+     - Largest difference 1.68 to 1.74 points, on class 7 of some port
+       (below its share) on every seed.
+   * - dwrr_jumbo
+     - Plan corner case: a DWRR quantum smaller than a jumbo packet.
+       Ports 0 and 1, packets of 4,000 to 9,216 bytes, QUANTUM[c] = 128
+       (c + 1). Over 20,000 cycles a port sends only about 17 such packets,
+       so the 2% target cannot be resolved. Each class is checked to be
+       within one jumbo packet and one quantum of its share.
+     - Every class within the bound. Largest difference 2.91 to 4.20
+       points.
+   * - sp
+     - Strict priority, highest class first. Classes 7 and 6 are strict,
+       class 7 is shaped to 2,048 (6.4 Gb/s) on every port, and every
+       class is backlogged with 60 to 300-byte packets. Classes 0 to 5
+       must send nothing, and class 7 must run within 1% of its rate.
+     - Classes 0 to 5 send nothing, class 7 is within 0.5% of its rate.
+       Each port is busy on 98.0% to 98.2% of the cycles. The
+       specification sets no throughput target with shaping on, so this
+       figure is printed and not checked.
+   * - shaper
+     - Requirement: a shaped queue and a shaped port run within 1% of
+       their set rate over 20,000 cycles after the burst. Queue 29 (port
+       3, class 5, strict) has RATE 4,096 and BURST 4,096, and port 2 has
+       the same. Packets are 60 to 300 bytes, and the window starts 3,000
+       cycles after the rates are set.
+     - Queue 29 at 99.72% to 99.90% and port 2 at 100.13% to 100.25% of
+       its rate.
+   * - negative
+     - Plan corner case: a shaper driven negative by a jumbo. Queue 49 has
+       RATE 2,048 and BURST 2,048 and sends four 9,216-byte packets. A
+       model of its bucket, refilled every 64 cycles and charged at each
+       return, must have been above zero within the 16 cycles before every
+       start, and each packet after the first must start soon after the
+       bucket turns positive.
+     - All four packets start, each within 8 cycles of its bucket turning
+       positive.
+   * - pause
+     - Requirement: no packet of a class starts on a port later than 32
+       cycles after that class's pause is sampled high there, plus one
+       cycle for each cycle with TREADY low. Every pause bit toggles at
+       random while every queue is backlogged, first with random TREADY
+       and mixed sizes, then with 64-byte packets and TREADY paced as a
+       25GbE MAC. A packet starts when its first beat is presented.
+       Plan corner case: pause raised in the cycle its class is chosen.
+       The phase counts packets whose first read came within 3 cycles of
+       their pause rising, and the end-of-phase check shows that each was
+       sent whole.
+     - Latest start 19 cycles after the pause was sampled. 380 to 401
+       packets started with their pause raised just before their commit.
+   * - rewrite
+     - Plan corner case: quanta and rates rewritten under traffic. Every
+       100 to 600 cycles, 30 times, the quanta, the SP mask, every port's
+       rate and burst and one queue's rate and burst are rewritten, with
+       random TREADY and random write runs. The scoreboard, the no-gap
+       check and the drain check run throughout. Thresholds belong to
+       admission and are covered by its own test.
+     - Every packet sent whole and in order.
+
+Port outputs alone
+------------------
+
+``dv/tm/unit/out/tb.sv`` drives ``pal_tm_out`` alone. A stand-in for the
+read engine commits each port's next packet while ``to_choose`` is high,
+from the cycle after its last read returned, and grants one read at a
+time per port while ``to_room`` is high, at most two per cycle, serving
+the ports that have waited longest first. Each request is on
+``ts_rd*_valid`` the cycle after its grant and returns on ``tb_rd*`` two
+cycles later with the cell's data and side field. Bytes past the end of a
+last cell, and the data, side field and tag of a cycle with no return,
+are random.
+
+The testbench checks every beat's bytes, TKEEP and TLAST against the
+packet, that a beat not taken stays unchanged with TVALID high, that TVALID
+never drops inside a packet, and that ``to_ev_last`` and ``to_ev_bytes``
+add up to the packets and bytes sent. It checks the flags against the
+cells and beats each port holds, with these tolerances:
+
+* ``to_room`` high only while the port holds fewer than 4 cells counting
+  its read in flight, and low only while it holds at least 3;
+* ``to_choose`` high only while it holds fewer than 3 cells, and low only
+  while it holds at least 2;
+* ``to_low`` high only while it holds at most 17 beats, and low inside a
+  packet, while cells of that packet are still to come, only with at
+  least 14 beats held.
+
+A cell whose last beat waits in the output register may already have left
+the port's count. The specification does not say whether a packet whose
+last cell is held is still "in progress" for ``to_low``, so ``to_low`` is
+not checked then.
+
+The TREADY patterns are always ready, a 25GbE MAC (a credit of 7.8125
+bytes per cycle, 8 bytes per beat and 20 more per frame for preamble and
+gap) and random at 50%. Each phase assigns one pattern to ports 0 to 2,
+one to ports 3 to 5 and one to ports 6 and 7, and the phases together give
+every group every pattern.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Phase
+     - Stimulus
+     - Measured (``make tmunit-out``)
+   * - sizes, paced
+     - 1 to 9,216 bytes (30% up to 130 bytes), reads at once.
+     - No gap. Longest wait for a read 3 cycles.
+   * - short, short65
+     - 300 packets per port of 64 or 65 bytes.
+     - No gap.
+   * - delays, delays_paced
+     - Each read waits 0 cycles (70%), 1 to 3 (20%) or 4 to 5 (10%) for
+       writes to its bank, and then for the other ports.
+     - No gap. Longest wait 5 cycles.
+   * - second_late, third_late, short_late
+     - One packet on port 0 with one read at the worst delay W = 9
+       (the second or third read of a 1,024-byte packet, or the second of
+       a 65-byte packet).
+     - No gap.
+
+``tmunit-out_late`` delays both the third and the fourth read of a
+1,024-byte packet on port 0 by W = 9, and TVALID drops for 3 cycles inside
+the packet (see Known issues).
+
+Known issues
+------------
+
+* ``tmunit-out_late`` fails its no-gap check. Interface, Buffer and port
+  timing gives W = 9 for any read of a low port, and its start rule is
+  shown for a delay of W on the third cell only. With W on two reads in a
+  row, the fourth cell is held in cycle s + 27 and is due in s + 25. The
+  specification is silent on consecutive delays. The test is listed in
+  ``TM_KNOWN_FAIL`` with the kind ``no gap``. With ``pal_tm_sch``
+  in the loop, the aligned phases did not produce such a pair of delays.
+
+What is not tested here
+-----------------------
+
+* Walker reads and ``tb_walk_urgent`` are not exercised: the urgent input
+  is held low.
+* A reset in the middle of traffic is not applied to these units. Resets
+  between phases are applied only with the units idle.
+* The exact cycle of each DWRR and strict-priority choice is not modelled.
+  The checks are on byte shares, on which class is served, and on the
+  order within each queue.

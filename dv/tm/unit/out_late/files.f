@@ -1,0 +1,2 @@
++define+OUT_TWO_LATE
+-f dv/tm/unit/out/files.f
