@@ -107,12 +107,12 @@ from their reset values. The figures below are from seeds 1 to 3.
        (``PAL_TM_WRITE_RUN``), one run after another on different banks,
        which is what the aligned tails give with the allocator's cap. The
        no-gap check runs on every port.
-     - No gap on any port. Longest wait from a return to the port's next
-       read 19 to 24 cycles, waits for FIFO room included.
+     - No gap on any port. Longest wait on port 0 from a return to its
+       next read 18 to 24 cycles, waits for FIFO room included.
    * - aligned_all
      - The same write runs, aimed at port 0, while all eight ports start
        9,216-byte packets together, so that every port is low at once.
-     - No gap on any port.
+     - No gap on any port. Longest wait on port 0 11 to 13 cycles.
    * - dwrr
      - Requirement: each class's share of a port's bytes is within 2% of
        its quantum's share over 20,000 cycles, with mixed sizes. Every
@@ -120,22 +120,26 @@ from their reset values. The figures below are from seeds 1 to 3.
        QUANTUM[c] = 256 (c + 1), so classes 0 to 3 have quanta below the
        largest packet. The check takes 2% as 2 percentage points of the
        port's bytes.
-     - Largest difference 1.68 to 1.74 points, on class 7 of some port
-       (below its share) on every seed.
+     - Largest difference 1.52 to 1.89 points, on class 7 (below its
+       share) on every seed. Class 7 is below its share by 1.0 point on
+       average over 64 port windows (seeds 1 to 8), which an independent
+       model of the specification's DWRR rules does not show. The same
+       testbench built with Verilator fails this check on its seed 1
+       (2.08 points, see Known issues).
    * - dwrr_jumbo
      - Plan corner case: a DWRR quantum smaller than a jumbo packet.
        Ports 0 and 1, packets of 4,000 to 9,216 bytes, QUANTUM[c] = 128
        (c + 1). Over 20,000 cycles a port sends only about 17 such packets,
        so the 2% target cannot be resolved. Each class is checked to be
        within one jumbo packet and one quantum of its share.
-     - Every class within the bound. Largest difference 2.91 to 4.20
+     - Every class within the bound. Largest difference 2.95 to 5.56
        points.
    * - sp
      - Strict priority, highest class first. Classes 7 and 6 are strict,
        class 7 is shaped to 2,048 (6.4 Gb/s) on every port, and every
        class is backlogged with 60 to 300-byte packets. Classes 0 to 5
        must send nothing, and class 7 must run within 1% of its rate.
-     - Classes 0 to 5 send nothing, class 7 is within 0.5% of its rate.
+     - Classes 0 to 5 send nothing, class 7 is within 0.7% of its rate.
        Each port is busy on 98.0% to 98.2% of the cycles. The
        specification sets no throughput target with shaping on, so this
        figure is printed and not checked.
@@ -145,7 +149,7 @@ from their reset values. The figures below are from seeds 1 to 3.
        3, class 5, strict) has RATE 4,096 and BURST 4,096, and port 2 has
        the same. Packets are 60 to 300 bytes, and the window starts 3,000
        cycles after the rates are set.
-     - Queue 29 at 99.72% to 99.90% and port 2 at 100.13% to 100.25% of
+     - Queue 29 at 99.82% to 99.96% and port 2 at 100.07% to 100.18% of
        its rate.
    * - negative
      - Plan corner case: a shaper driven negative by a jumbo. Queue 49 has
@@ -167,7 +171,7 @@ from their reset values. The figures below are from seeds 1 to 3.
        The phase counts packets whose first read came within 3 cycles of
        their pause rising, and the end-of-phase check shows that each was
        sent whole.
-     - Latest start 19 cycles after the pause was sampled. 380 to 401
+     - Latest start 19 cycles after the pause was sampled. 366 to 417
        packets started with their pause raised just before their commit.
    * - rewrite
      - Plan corner case: quanta and rates rewritten under traffic. Every
@@ -246,6 +250,13 @@ the packet (see Known issues).
 Known issues
 ------------
 
+* The DWRR shares of ``tmunit-sch`` pass on the listed seeds but leave
+  class 7, the class with the largest quantum, 1.0 point below its share
+  on average, and the Verilator build of the same testbench (seed 1) fails
+  the 2% check with 2.08 points on port 6. An independent model of the
+  interface's DWRR rules, with the same packet sizes and with the last
+  cell's charge seen late, stays within about 1 point with no bias.
+
 * ``tmunit-out_late`` fails its no-gap check. Interface, Buffer and port
   timing gives W = 9 for any read of a low port, and its start rule is
   shown for a delay of W on the third cell only. With W on two reads in a
@@ -253,6 +264,11 @@ Known issues
   specification is silent on consecutive delays. The test is listed in
   ``TM_KNOWN_FAIL`` with the kind ``no gap``. With ``pal_tm_sch``
   in the loop, the aligned phases did not produce such a pair of delays.
+
+Both testbenches build with Verilator 5.052 (``--binary --timing
+--assert``). Its run of ``tmunit-out`` passes, and its run of
+``tmunit-sch`` stops at the DWRR failure above, so its later phases were
+not run under Verilator.
 
 What is not tested here
 -----------------------
