@@ -121,7 +121,6 @@ module tb;
   longint ev_last;
   int gaps[PORTS];
   int max_wait;
-  int late_reads;
   int delay_mode;
   int size_mode;
   int reads_per_cycle;

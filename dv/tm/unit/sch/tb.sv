@@ -152,7 +152,6 @@ module tb;
   // Read walk of each port
   bit rd_busy[PORTS];
   int rd_expect[PORTS];
-  int rd_queue[PORTS];
   int rd_prev_return[PORTS];
   int rd_wait_max[PORTS];
 
@@ -178,7 +177,6 @@ module tb;
   longint pause_rise[64];
   int pause_worst;
   int pause_hits;
-  int pause_late_commits;
 
   // Shaper model for the jumbo case
   longint bucket16;
@@ -188,7 +186,6 @@ module tb;
   int shaped_queue;
   int shaped_rate;
   int shaped_burst;
-  longint shaped_last_start;
   int shaped_starts;
   int shaped_gap_max;
 
@@ -340,7 +337,6 @@ module tb;
                        q_head[q]));
       if (q_pkts[q] == 0) fail($sformatf("port %0d starts queue %0d with no packet", p, q));
       rd_busy[p] = 1'b1;
-      rd_queue[p] = q;
       note_start(p, q);
     end
     if (int'(cyc - rd_prev_return[p]) > rd_wait_max[p] && c_index[cell_id] != 0)
@@ -362,7 +358,6 @@ module tb;
       if (shaped_starts > 0 && bucket16 > 0 && int'(cyc - bucket_turned_at) > shaped_gap_max)
         shaped_gap_max = int'(cyc - bucket_turned_at);
       shaped_starts++;
-      shaped_last_start = cyc;
     end
   endtask
 
