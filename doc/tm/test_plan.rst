@@ -41,6 +41,10 @@ hung test as a failure.
      - 1
      - under 1 s
      - Fails (known issue, see Known issues).
+   * - ``tmunit-sch_dwrr``
+     - 9
+     - about 3 s
+     - Fails (known issue, see Known issues).
 
 Scheduler and port outputs
 --------------------------
@@ -123,9 +127,9 @@ from their reset values. The figures below are from seeds 1 to 3.
      - Largest difference 1.52 to 1.89 points, on class 7 (below its
        share) on every seed. Class 7 is below its share by 1.0 point on
        average over 64 port windows (seeds 1 to 8), which an independent
-       model of the specification's DWRR rules does not show. The same
-       testbench built with Verilator fails this check on its seed 1
-       (2.08 points, see Known issues).
+       model of the specification's DWRR rules does not show. Run alone
+       (``tmunit-sch_dwrr``) on seeds 9 to 24, the phase fails on 6 of 16
+       seeds, by up to 2.31 points (see Known issues).
    * - dwrr_jumbo
      - Plan corner case: a DWRR quantum smaller than a jumbo packet.
        Ports 0 and 1, packets of 4,000 to 9,216 bytes, QUANTUM[c] = 128
@@ -250,12 +254,16 @@ the packet (see Known issues).
 Known issues
 ------------
 
-* The DWRR shares of ``tmunit-sch`` pass on the listed seeds but leave
-  class 7, the class with the largest quantum, 1.0 point below its share
-  on average, and the Verilator build of the same testbench (seed 1) fails
-  the 2% check with 2.08 points on port 6. An independent model of the
-  interface's DWRR rules, with the same packet sizes and with the last
-  cell's charge seen late, stays within about 1 point with no bias.
+* ``tmunit-sch_dwrr`` fails its DWRR share check: on seed 9 class 7 of
+  port 2 has 20.08% of the port's bytes against its quantum's 22.22%. It
+  runs the sch testbench's dwrr, dwrr_jumbo and sp phases alone
+  (``SCH_PHASES=4``) and is listed in ``TM_KNOWN_FAIL`` with the kind
+  ``dwrr share``. ``tmunit-sch`` passes on its seeds, but leaves class 7,
+  the class with the largest quantum, 1.0 point below its share on
+  average, and its Verilator build fails the same check on seed 1 (2.08
+  points). An independent model of the interface's DWRR rules, with the
+  same packet sizes and with the last cell's charge seen late, stays
+  within about 1 point with no bias.
 
 * ``tmunit-out_late`` fails its no-gap check. Interface, Buffer and port
   timing gives W = 9 for any read of a low port, and its start rule is

@@ -208,8 +208,12 @@ module tb;
   int errors;
   string phase;
 
-  task automatic fail(input string msg);
+  int failures_of[string];
+
+  task automatic fail(input string msg, input string kind = "check");
     errors++;
+    if (failures_of.exists(kind)) failures_of[kind]++;
+    else failures_of[kind] = 1;
     $error("cycle %0d %s: %s", cyc, phase, msg);
   endtask
 
@@ -789,7 +793,7 @@ module tb;
         end
         if (!bound_only && (share - target > 2.0 || target - share > 2.0))
           fail($sformatf("port %0d class %0d has %0.2f%% of the bytes, its quantum %0.2f%%", p, c,
-                         share, target));
+                         share, target), "dwrr share");
         // Deficit round robin keeps each class within a packet and a quantum of its share
         slack = JUMBO + base * (c + 1);
         if (bound_only && (bytes_class[p][c] > target * total / 100.0 + slack ||
@@ -985,8 +989,12 @@ module tb;
     if (`SCH_PHASES & 32) rewrite();
 
     $display("sch: %0d packets sent over %0d cycles", packets_sent, cyc);
+    foreach (failures_of[kind]) $display("sch: %0d failures of: %s", failures_of[kind], kind);
     if (errors == 0) $display("PASS: pal_tm_sch with pal_tm_out unit test");
-    else $fatal(1, "FAIL: pal_tm_sch with pal_tm_out unit test, %0d errors", errors);
+    else begin
+      $display("sch: %0d checks failed", errors);
+      $fatal(1, "FAIL: pal_tm_sch with pal_tm_out unit test, %0d errors", errors);
+    end
     $finish;
   end
 
