@@ -41,7 +41,7 @@ TM_KNOWN_KINDS_out_late := failures of: no gap$$
 # Known issue: sch_dwrr runs the DWRR, jumbo-quantum and strict priority
 # phases alone, on a seed where a class misses its share by over 2%
 TM_TESTS += sch_dwrr
-TM_SEEDS_sch_dwrr := 9
+TM_SEEDS_sch_dwrr := 9 10
 TM_KNOWN_FAIL += sch_dwrr
 TM_KNOWN_KINDS_sch_dwrr := failures of: dwrr share$$
 

@@ -60,9 +60,9 @@ that test, a watchdog expiry included, fails the target.
      - under 1 s
      - Fails (known issue, see Known issues).
    * - ``tmunit-sch_dwrr``
-     - 9
+     - 9, 10
      - about 3 s
-     - Fails (known issue, see Known issues).
+     - Seed 9 passes, seed 10 fails (known issue, see Known issues).
 
 Cell buffer
 -----------
@@ -440,9 +440,12 @@ Known issues
 * The unit tests check the write-run bound in the buffer alone. The no-gap
   rule at the ports, which rests on it, needs the top-level test of the
   same pattern.
-* ``tmunit-sch_dwrr`` fails its DWRR share check: on seed 9 class 7 of
-  port 2 has 20.08% of the port's bytes against its quantum's 22.22%. It
-  runs the sch testbench's dwrr, dwrr_jumbo and sp phases alone
+* ``tmunit-sch_dwrr`` fails its DWRR share check. On the RTL of its first
+  run, seed 9 gave class 7 of port 2 20.08% of the port's bytes against
+  its quantum's 22.22%. After the read engine's next read moved a cycle
+  later, seed 9 passes and seed 10 fails (class 7 of port 3 is 2.20 points off), so the
+  test runs both seeds. It runs the sch testbench's dwrr, dwrr_jumbo and
+  sp phases alone
   (``SCH_PHASES=4``) and is listed in ``TM_KNOWN_FAIL`` with the kind
   ``dwrr share``. ``tmunit-sch`` passes on its seeds, but leaves class 7,
   the class with the largest quantum, 1.0 point below its share on
