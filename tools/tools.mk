@@ -8,8 +8,10 @@ EQC := eqcheck
 # zlib for the DPI model, named without its .so suffix as the simulator wants it
 LIBZ := $(basename $(shell gcc -print-file-name=libz.so))
 
-# Run one testbench: $(1) file list, $(2) top, $(3) seed
-sim_run = $(SIM) sim -f $(1) dv/c/pal_dpi.c -sv_lib $(LIBZ) --top $(2) --seed $(3)
+# Run one testbench: $(1) file list, $(2) top, $(3) seed. One build thread
+# a run: the default spreads the compile over every core and took up to
+# twice the processor time for about the same wall time on a loaded machine.
+sim_run = $(SIM) sim -f $(1) dv/c/pal_dpi.c -sv_lib $(LIBZ) --top $(2) --seed $(3) --build-threads 1
 
 # Read a design as synthesis does and refuse latches, loops, undriven and
 # multiply driven nets: $(1) top, $(2) file list, $(3) macro models
