@@ -8,6 +8,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include syn/syn.mk
 include syn/pnr.mk
+
 TOP ?= pal_bridge
 FILES ?= rtl/pal_bridge.f
 MACRO_MODELS := dv/models/fakeram7_256x256.v dv/models/fakeregfile_128x64.v
@@ -34,9 +35,48 @@ seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 # bench randomizes every packet.
 export VERILATOR_SOLVER ?= yices-smt2 --incremental
 
+# Testbench of each kind of run, given the test name: its file list and
+# plusargs. A block's include adds its own kinds.
+bench_list_unit = dv/unit/$(1)/files.f
+bench_list_top = dv/top/files.f
+bench_args_top = +test=$(1)
+
+# Runs are named kind-name-seed
+run_kind = $(word 1,$(subst -, ,$(1)))
+run_name = $(word 2,$(subst -, ,$(1)))
+run_seed = $(word 3,$(subst -, ,$(1)))
+run_list = $(call bench_list_$(call run_kind,$(1)),$(call run_name,$(1)))
+run_args = $(call bench_args_$(call run_kind,$(1)),$(call run_name,$(1)))
+
+# Result files of the mutant table of block $(1), read from $(2)
+mutant_results = $(foreach i,$(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ { print $$1 }' $(2)),$(BUILD)/mutants/$(1)-$(i).result)
+
+# Every unit and top-level run; each block's include adds its own
+BRIDGE_TEST_RUNS := $(foreach u,$(UNITS),$(foreach s,$(call seeds_of,$(u)),unit-$(u)-$(s))) \
+                    $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top-$(u)-$(s)))
+TEST_RUNS := $(BRIDGE_TEST_RUNS)
+
+# The verification goals share one pool of JOBS jobs unless make is given
+# -j, so lint, test, elab, coverage, formal and mutants overlap when they
+# are asked for together
+JOBS ?= $(shell nproc)
+POOL_GOALS := all lint test elab coverage formal mutants %-lint %-test %-elab \
+              %-coverage %-mutants cov-one
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+ifeq ($(filter-out $(POOL_GOALS),$(or $(MAKECMDGOALS),all)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+endif
+
+include cov/coverage.mk
 include flink.mk
 
-.PHONY: all lint test elab model formal mutants clean versions
+# Start the first coverage builds ahead of the other goals' jobs
+ifneq ($(filter coverage flink-coverage,$(MAKECMDGOALS)),)
+$(firstword $(MAKECMDGOALS)): | $(COV_FIRST)
+endif
+
+.PHONY: all lint test elab model formal mutants clean versions FORCE
 
 all: lint test elab
 
@@ -52,35 +92,30 @@ lint:
 	slang --top $(TOP) -Werror -f $(FILES) -f dv/models/models.f
 	@echo "lint: passed"
 
-# Run every unit and top-level test in parallel, keep going past failures
-TEST_RUNS := $(foreach u,$(UNITS),$(foreach s,$(call seeds_of,$(u)),unit-$(u)-$(s))) \
-             $(foreach u,$(TOP_TESTS),$(foreach s,$(call seeds_of,$(u)),top-$(u)-$(s))) \
-             $(FL_TEST_RUNS)
-JOBS ?= $(shell nproc)
+# Run every unit and top-level test in the pool, keep going past failures
+TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_RUNS)))
 
-test:
-	@rm -rf $(BUILD)/test
-	@mkdir -p $(BUILD)/test
-	@echo "test: $(words $(TEST_RUNS)) runs on $(JOBS) jobs"
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_RUNS)))
-	@pass=$$(cat $(BUILD)/test/*.result | grep -c '^PASS' || true); \
+test: $(TEST_RESULTS)
+	@pass=$$(cat $(TEST_RESULTS) | grep -c '^PASS' || true); \
 	fail=$$(( $(words $(TEST_RUNS)) - pass )); \
-	grep -h '^FAIL' $(BUILD)/test/*.result || true; \
+	grep -h '^FAIL' $(TEST_RESULTS) || true; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# One run: kind-name-seed, its log beside its one-line result
-$(BUILD)/test/%.result:
-	@kind=$(word 1,$(subst -, ,$*)); name=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
-	if [ $$kind = unit ]; then list=dv/unit/$$name/files.f; plus=; \
-	elif [ $$kind = flunit ]; then list=dv/flink/unit/$$name/files.f; plus=; \
-	elif [ $$kind = fltop ]; then list=dv/flink/top/files.f; plus=+test=$$name; \
-	else list=dv/top/files.f; plus=+test=$$name; fi; \
-	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
-	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/test/$*.log 2>&1; then \
-	  echo "PASS $$kind $$name seed $$seed" > $@; \
-	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/test/$*.log)" > $@; fi; \
+# One run, its log beside its one-line result; every make call reruns it
+$(BUILD)/test/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@verdict="$(call run_kind,$*) $(call run_name,$*) seed $(call run_seed,$*)"; \
+	list=$(call run_list,$*); \
+	if [ ! -f "$$list" ]; then echo "FAIL $$verdict (no $$list)" > $@; \
+	elif $(call sim_run,$$list,tb,$(call run_seed,$*)) $(call run_args,$*) \
+	     $(sim_flags_$(call run_name,$*)) > $(BUILD)/test/$*.log 2>&1; then \
+	  echo "PASS $$verdict" > $@; \
+	else echo "FAIL $$verdict (see $(BUILD)/test/$*.log)" > $@; fi; \
 	cat $@
+
+FORCE:
 
 # One top-level test, output to the terminal
 top-%:
@@ -126,18 +161,17 @@ PROOFS := $(wildcard formal/*/*.sby)
 
 PROOF_RESULTS := $(foreach p,$(PROOFS),$(BUILD)/formal/$(basename $(notdir $(p))).result)
 
-formal:
+formal: $(PROOF_RESULTS)
 	@test -n "$(PROOFS)" || { echo "formal: no formal/*/*.sby found"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@rm -f $(PROOF_RESULTS)
-	@$(MAKE) --no-print-directory -j$(JOBS) $(PROOF_RESULTS)
 	@pass=$$(cat $(PROOF_RESULTS) | grep -c '^PASS' || true); \
 	fail=$$(( $(words $(PROOF_RESULTS)) - pass )); \
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
 # One proof file, its tasks in parallel; only a plain pass of every task counts
-$(BUILD)/formal/%.result:
+$(BUILD)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
 	@p=$(filter %/$*.sby,$(PROOFS)); \
 	echo "formal: $$p"; \
 	if sby -f --prefix $(BUILD)/formal/$* $$p > $(BUILD)/formal/$*.log 2>&1 \
@@ -149,14 +183,18 @@ $(BUILD)/formal/%.result:
 	fi; \
 	cat $@
 
-# One-line RTL faults from dv/mutants.tsv, each run on a copy of the tree
-mutants:
-	python3 scripts/mutants.py run
+# One-line RTL faults of the bridge's table, each applied to a copy of the
+# tree and run against its test in the pool
+mutants: $(call mutant_results,bridge,dv/mutants.tsv)
+	python3 scripts/mutants.py --block bridge report --results $(BUILD)/mutants
+
+$(BUILD)/mutants/%.result: FORCE
+	@mkdir -p $(@D)
+	@python3 scripts/mutants.py --block $(word 1,$(subst -, ,$*)) one $(word 2,$(subst -, ,$*)) --result $@
 
 clean:
 	rm -rf $(BUILD)
 
-# Gate-level runs and coverage
+# Gate-level runs
 include tools/gls.mk
 include syn/gls.mk
-include cov/coverage.mk

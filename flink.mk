@@ -35,6 +35,27 @@ FL_SEEDS_random ?= 1 2 3 4
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
                 $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
+TEST_RUNS += $(FL_TEST_RUNS)
+
+# Testbenches of the flit link's runs
+bench_list_flunit = dv/flink/unit/$(1)/files.f
+bench_list_fltop = dv/flink/top/files.f
+bench_args_fltop = +test=$(1)
+
+# Coverage of every flit link run, gated on rtl/flink alone; the bridge's
+# coverage target runs it too
+.PHONY: flink-coverage
+
+coverage: flink-coverage
+
+COV_FIRST += $(COV_DIR)/build/dv/flink/top/built
+
+flink-coverage: $(COV_DIR)/build/dv/flink/top/built $(call cov_verdicts,$(FL_TEST_RUNS))
+	$(call cov_report,$(COV_DIR)/flink,$(FL_TEST_RUNS),$(COV_MIN),$(FL_COV_PLAN),rtl/flink/*)
+
+# One flit link testbench, reported without the gate
+flink-coverage-%:
+	@$(MAKE) --no-print-directory cov-one COV_ONE_RUNS="$(if $(wildcard dv/flink/unit/$*/files.f),$(foreach s,$(call fl_seeds_of,$*),flunit-$*-$(s)),$(foreach s,$(call fl_seeds_of,$*),fltop-$*-$(s)))" COV_ONE_NAME=flink-$* COV_ONE_SOURCES='rtl/flink/*'
 
 # File list of one unit alone: $(1) unit
 fl_unit_list = +incdir+$(FL_INC) -f rtl/common/common.f -f rtl/flink/$(1)/$(1).f -f dv/models/models.f
@@ -62,12 +83,11 @@ flink-lint:
 	@echo "flink-lint: passed"
 
 # Every flit link unit and top-level test
-flink-test:
+FL_TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS)))
+
+flink-test: $(FL_TEST_RESULTS)
 	@test -n "$(FL_TEST_RUNS)" || { echo "flink-test: no tests listed"; exit 1; }
-	@mkdir -p $(BUILD)/test
-	@rm -f $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS)))
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS)))
-	@pass=$$(cat $(addprefix $(BUILD)/test/,$(addsuffix .result,$(FL_TEST_RUNS))) | grep -c '^PASS' || true); \
+	@pass=$$(cat $(FL_TEST_RESULTS) | grep -c '^PASS' || true); \
 	fail=$$(( $(words $(FL_TEST_RUNS)) - pass )); \
 	echo "flink-test: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
@@ -139,5 +159,5 @@ flink-synth:
 
 mutants: flink-mutants
 
-flink-mutants:
-	python3 scripts/mutants.py --block flink run --jobs $(JOBS)
+flink-mutants: $(call mutant_results,flink,dv/flink/mutants.tsv)
+	python3 scripts/mutants.py --block flink report --results $(BUILD)/mutants

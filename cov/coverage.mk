@@ -7,44 +7,58 @@ FL_COV_PLAN ?= doc/flink/test_plan.rst
 COV_TIMEOUT ?= 600
 export COV_TIMEOUT
 
-# Seeds come from the Makefile's seeds_of where it is defined
-cov_seeds = $(or $(if $(value seeds_of),$(call seeds_of,$(1))),$(SEEDS),1)
+# Coverage runs carry the names of the test runs (kind-name-seed). Each
+# testbench is built once under $(COV_DIR)/build, in the folder of its file
+# list, and each run leaves its data in $(COV_DIR)/runs.
+cov_build = $(COV_DIR)/build/$(patsubst %/files.f,%,$(call run_list,$(1)))
+cov_verdicts = $(addprefix $(COV_DIR)/runs/,$(addsuffix .verdict,$(1)))
 
-# Runs as kind:name:seed
-COV_UNIT_JOBS := $(foreach u,$(UNITS),$(foreach s,$(call cov_seeds,$(u)),unit:$(u):$(s)))
-COV_TOP_JOBS := $(foreach t,$(TOP_TESTS),$(foreach s,$(call cov_seeds,$(t)),top:$(t):$(s)))
+# The bridge's runs; each block's include has its own set
+COV_RUNS := $(BRIDGE_TEST_RUNS)
 
-# Flit link runs on the seeds of flink.mk
-FL_COV_UNIT_JOBS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit:$(t):$(s)))
-FL_COV_TOP_JOBS := $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop:$(t):$(s)))
+# Builds that start ahead of other jobs, because a top-level build and its
+# longest run form the longest chain of the verification goals
+COV_FIRST := $(COV_DIR)/build/dv/top/built
 
-# Run and summarize: $(1) report folder, $(2) jobs, $(3) lowest percentage,
-# $(4) test plan whose cover points must be hit, or nothing, $(5) sources
-# counted, as an lcov pattern
-define cov_flow
+# Report: $(1) report folder, $(2) runs, $(3) lowest percentage, $(4) test
+# plan whose cover points must be hit, or nothing, $(5) sources counted, as
+# an lcov pattern
+define cov_report
 	@rm -rf $(1)
-	@mkdir -p $(1)/dat
 	@status=0; \
-	cov/run.sh $(COV_DIR)/build $(1)/dat $(2) || status=1; \
+	cov/run.sh collect $(COV_DIR)/runs $(1) $(2) || status=1; \
 	cov/summary.sh $(1) $(3) '$(4)' '$(5)' || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAIL"; exit 1; fi; \
 	echo "coverage: PASS"
 endef
 
-.PHONY: coverage flink-coverage
+.PHONY: coverage
 
-# Every unit testbench and top-level test, gated on the whole RTL
-coverage: flink-coverage
-	$(call cov_flow,$(COV_DIR)/all,$(COV_UNIT_JOBS) $(COV_TOP_JOBS),$(COV_MIN),$(COV_PLAN),rtl/*)
+# Every unit testbench and top-level test of the bridge, gated on the whole RTL
+coverage: $(COV_FIRST) $(call cov_verdicts,$(COV_RUNS))
+	$(call cov_report,$(COV_DIR)/all,$(COV_RUNS),$(COV_MIN),$(COV_PLAN),rtl/*)
 
-# Every flit link unit testbench and top-level test, gated on rtl/flink alone
-flink-coverage:
-	$(call cov_flow,$(COV_DIR)/flink,$(FL_COV_UNIT_JOBS) $(FL_COV_TOP_JOBS),$(COV_MIN),$(FL_COV_PLAN),rtl/flink/*)
+# Build one testbench; every make call rebuilds, and Verilator skips the
+# steps whose inputs did not change. Every testbench's build is named as a
+# target, so that the runs find this rule ahead of top-% and unit-%.
+COV_BUILDS := $(patsubst %/files.f,$(COV_DIR)/build/%/built,$(wildcard dv/*/files.f dv/*/*/files.f dv/*/*/*/files.f))
 
-# One flit link testbench, reported without the gate
-flink-coverage-%:
-	$(call cov_flow,$(COV_DIR)/flink-$*,$(if $(wildcard dv/flink/unit/$*/files.f),$(foreach s,$(call fl_seeds_of,$*),flunit:$*:$(s)),$(foreach s,$(call fl_seeds_of,$*),fltop:$*:$(s))),0,,rtl/flink/*)
+$(COV_BUILDS):
 
-# One testbench (a unit name or a top-level test), reported without the gate
+$(COV_DIR)/build/%/built: FORCE
+	@cov/run.sh build $(COV_DIR)/build/$* $*/files.f
+
+# Run one test on its testbench's build, which it alone waits for
+.SECONDEXPANSION:
+$(COV_DIR)/runs/%.verdict: $$(call cov_build,$$*)/built FORCE
+	@cov/run.sh run $(call cov_build,$*) $(COV_DIR)/runs $* $(call run_seed,$*) $(call run_args,$*)
+
+# One testbench, a unit name or a top-level test, reported without the gate
 coverage-%:
-	$(call cov_flow,$(COV_DIR)/$*,$(if $(wildcard dv/unit/$*/files.f),$(foreach s,$(call cov_seeds,$*),unit:$*:$(s)),$(foreach s,$(call cov_seeds,$*),top:$*:$(s))),0,,rtl/*)
+	@$(MAKE) --no-print-directory cov-one COV_ONE_RUNS="$(if $(wildcard dv/unit/$*/files.f),$(foreach s,$(call seeds_of,$*),unit-$*-$(s)),$(foreach s,$(call seeds_of,$*),top-$*-$(s)))" COV_ONE_NAME=$*
+
+# The runs of COV_ONE_RUNS, reported in $(COV_DIR)/COV_ONE_NAME
+.PHONY: cov-one
+
+cov-one: $(call cov_verdicts,$(COV_ONE_RUNS))
+	$(call cov_report,$(COV_DIR)/$(COV_ONE_NAME),$(COV_ONE_RUNS),0,,$(or $(COV_ONE_SOURCES),rtl/*))

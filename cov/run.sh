@@ -1,108 +1,94 @@
 #!/bin/sh
-# Coverage runs under Verilator
+# Coverage builds and runs under Verilator
 
 set -u
 
-# Arguments: build folder, data folder, then jobs as KIND:NAME:SEED, where
-# KIND is unit or top for the bridge and flunit or fltop for the flit link.
-# A failed run does not stop the others.
-build_dir=$1
-dat_dir=$2
-shift 2
+# Steps, each called by cov/coverage.mk as one job of the make pool:
+#   build DIR LIST          build the testbench of file list LIST in DIR
+#   run DIR DATA RUN SEED [PLUSARGS...]
+#                           run the build in DIR as run RUN (kind-name-seed)
+#                           and leave RUN.dat, RUN.log and RUN.verdict in DATA
+#   collect DATA REPORT RUN...
+#                           link the data of the runs into REPORT/dat and
+#                           count their verdicts; a run without one failed
 timeout_s=${COV_TIMEOUT:-600}
-cores=${COV_CORES:-$(nproc)}
-mkdir -p "$build_dir" "$dat_dir"
+step=${1:-}
+[ $# -gt 0 ] && shift
 
-# Name the testbench of a job as its build folder and file list
-bench() {
-  rest=${1#*:}
-  case $1 in
-    unit:*) echo "unit-${rest%%:*} dv/unit/${rest%%:*}/files.f" ;;
-    top:*) echo "top dv/top/files.f" ;;
-    flunit:*) echo "flunit-${rest%%:*} dv/flink/unit/${rest%%:*}/files.f" ;;
-    fltop:*) echo "fltop dv/flink/top/files.f" ;;
-  esac
-}
-
-# Build one testbench, with the exclusions read before the sources
-build_one() {
-  dir=$build_dir/$1
+# Build one testbench, with the exclusions read before the sources. The C++
+# compile is left without -j so that it takes its jobs from the make pool.
+build() {
+  dir=$1
+  list=$2
   mkdir -p "$dir"
   rm -f "$dir/built"
-  echo "coverage: building $dir from $2"
-  if [ -f "$2" ] && verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style -j 2 cov/exclusions.vlt -f "$2" dv/c/pal_dpi.c \
+  echo "coverage: building $dir from $list"
+  if [ -f "$list" ] && verilator --binary --timing --assert --coverage-line --coverage-user \
+       -Wno-fatal -Wno-lint -Wno-style cov/exclusions.vlt -f "$list" dv/c/pal_dpi.c \
        --top-module tb --Mdir "$dir/obj" -o Vtb -LDFLAGS -lz > "$dir/build.log" 2>&1; then
     touch "$dir/built"
+    echo "coverage: built $dir"
   else
     echo "FAIL build $dir (see $dir/build.log)"
   fi
 }
 
 # Run one job and leave a one-line verdict beside its data file
-run_one() {
-  kind=${1%%:*}
-  rest=${1#*:}
-  name=${rest%%:*}
-  seed=${rest#*:}
-  base=$dat_dir/$kind-$name-$seed
+run() {
+  dir=$1
+  data=$2
+  name=$3
+  seed=$4
+  shift 4
+  base=$data/$name
+  mkdir -p "$data"
   rm -f "$base.dat" "$base.verdict"
-  args=""
-  case $kind in top | fltop) args="+test=$name" ;; esac
-  if [ ! -f "$build_dir/$2/built" ]; then
-    verdict="FAIL $kind $name seed $seed (no build)"
-  elif timeout "$timeout_s" "$build_dir/$2/obj/Vtb" +verilator+seed+"$seed" \
-       +verilator+coverage+file+"$base.dat" $args > "$base.log" 2>&1; then
+  label=$(echo "$name" | sed 's/-\([^-]*\)$/ seed \1/; s/-/ /')
+  if [ ! -f "$dir/built" ]; then
+    verdict="FAIL $label (no build)"
+  elif timeout "$timeout_s" "$dir/obj/Vtb" +verilator+seed+"$seed" \
+       +verilator+coverage+file+"$base.dat" "$@" > "$base.log" 2>&1; then
     if grep -q -E '^%(Error|Fatal)' "$base.log"; then
-      verdict="FAIL $kind $name seed $seed (errors in $base.log)"
+      verdict="FAIL $label (errors in $base.log)"
     elif [ -f "$base.dat" ]; then
-      verdict="PASS $kind $name seed $seed"
+      verdict="PASS $label"
     else
-      verdict="FAIL $kind $name seed $seed (no $base.dat)"
+      verdict="FAIL $label (no $base.dat)"
     fi
   else
     status=$?
-    verdict="FAIL $kind $name seed $seed (exit $status, see $base.log)"
-    [ $status -eq 124 ] && verdict="FAIL $kind $name seed $seed (timed out after ${timeout_s}s)"
+    verdict="FAIL $label (exit $status, see $base.log)"
+    [ $status -eq 124 ] && verdict="FAIL $label (timed out after ${timeout_s}s)"
   fi
   echo "$verdict" | tee "$base.verdict"
 }
 
-# Check the job names
-for job in "$@"; do
-  [ -n "$(bench "$job")" ] || { echo "coverage: bad job '$job'"; exit 1; }
-done
+# Gather the data of one report and count the verdicts
+collect() {
+  data=$1
+  report=$2
+  shift 2
+  mkdir -p "$report/dat"
+  fail=0
+  for name in "$@"; do
+    if grep -q '^PASS' "$data/$name.verdict" 2>/dev/null; then
+      ln -f "$data/$name.dat" "$report/dat/$name.dat" 2>/dev/null ||
+        cp "$data/$name.dat" "$report/dat/$name.dat"
+    else
+      fail=$((fail + 1))
+      cat "$data/$name.verdict" 2>/dev/null || echo "FAIL $name (no verdict)"
+    fi
+  done
+  echo "coverage runs: $(($# - fail)) passed, $fail failed"
+  [ $fail -eq 0 ]
+}
 
-# Build each testbench once, the top-level ones first because they take longest
-benches=$(for job in "$@"; do bench "$job" | tr ' ' '|'; done | sort -u)
-running=0
-for pair in $(echo "$benches" | grep -E '^(fl)?top'; echo "$benches" | grep -v -E '^(fl)?top'); do
-  build_one "${pair%%|*}" "${pair#*|}" &
-  running=$((running + 1))
-  if [ $running -ge $(( (cores + 1) / 2 )) ]; then
-    wait
-    running=0
-  fi
-done
-wait
-
-# Run every job, several at a time
-running=0
-for job in "$@"; do
-  run_one "$job" "$(bench "$job" | cut -d' ' -f1)" &
-  running=$((running + 1))
-  if [ $running -ge "$cores" ]; then
-    wait
-    running=0
-  fi
-done
-wait
-
-# Count the verdicts; a job without one failed
-fail=0
-for job in "$@"; do
-  rest=${job#*:}
-  grep -q '^PASS' "$dat_dir/${job%%:*}-${rest%%:*}-${rest#*:}.verdict" 2>/dev/null || fail=$((fail + 1))
-done
-echo "coverage runs: $(($# - fail)) passed, $fail failed"
-[ $fail -eq 0 ]
+case $step in
+  build) build "$@" ;;
+  run) run "$@" ;;
+  collect) collect "$@" ;;
+  *)
+    echo "usage: cov/run.sh build|run|collect ARGS"
+    exit 1
+    ;;
+esac

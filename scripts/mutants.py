@@ -233,24 +233,69 @@ def run_one(block, row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
-def run(block, units, jobs):
-    rows = [row for row in read_table(os.path.join(ROOT, block["table"]))
+def verdict_line(row, verdict):
+    """Return the report line of one mutant and whether it counts as a pass."""
+    note = row.get("note") or ""
+    accepted = verdict == "survived" and note.split(":")[0] in ("equivalent", "waived")
+    line = (f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
+            f"{row['operator']:<16} {verdict}{' (' + note + ')' if accepted else ''}")
+    return line, verdict == "killed" or accepted
+
+
+def summarize(rows, verdicts):
+    survivors = 0
+    for row, verdict in zip(rows, verdicts):
+        line, passed = verdict_line(row, verdict)
+        print(line, flush=True)
+        if not passed:
+            survivors += 1
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 1 if survivors else 0
+
+
+def table_rows(block, units=None):
+    return [row for row in read_table(os.path.join(ROOT, block["table"]))
             if not units or row["unit"] in units]
+
+
+def run(block, units, jobs):
+    rows = table_rows(block, units)
     if not rows:
         print("no mutant rows to run")
         return 1
-    survivors = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict in pool.map(lambda row: run_one(block, row), rows):
-            note = row.get("note") or ""
-            accepted = verdict == "survived" and note.split(":")[0] in ("equivalent", "waived")
-            print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {verdict}{' (' + note + ')' if accepted else ''}",
-                  flush=True)
-            if verdict != "killed" and not accepted:
-                survivors += 1
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+        verdicts = [verdict for _, verdict in pool.map(lambda row: run_one(block, row), rows)]
+    return summarize(rows, verdicts)
+
+
+def run_single(block, ident, result):
+    """Run one row and write its verdict to the result file."""
+    rows = [row for row in table_rows(block) if row["id"] == ident]
+    if len(rows) != 1:
+        print(f"mutant {ident}: not exactly one row in {block['table']}")
+        return 1
+    row, verdict = run_one(block, rows[0])
+    with open(result, "w") as handle:
+        handle.write(verdict + "\n")
+    print(verdict_line(row, verdict)[0], flush=True)
+    return 0
+
+
+def report(block, name, results):
+    """Summarize the result files of every row; a missing one fails."""
+    rows = table_rows(block)
+    if not rows:
+        print("no mutant rows to report")
+        return 1
+    verdicts = []
+    for row in rows:
+        path = os.path.join(results, f"{name}-{row['id']}.result")
+        try:
+            with open(path) as handle:
+                verdicts.append(handle.read().strip() or "no verdict")
+        except OSError:
+            verdicts.append("no verdict")
+    return summarize(rows, verdicts)
 
 
 def main():
@@ -265,11 +310,20 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    one_parser = sub.add_parser("one")
+    one_parser.add_argument("id")
+    one_parser.add_argument("--result", required=True)
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("--results", required=True)
     args = parser.parse_args()
     block = BLOCKS[args.block]
     if args.command == "draw":
         draw(block, args.units, args.count, args.seed, args.kind)
         return 0
+    if args.command == "one":
+        return run_single(block, args.id, args.result)
+    if args.command == "report":
+        return report(block, args.block, args.results)
     return run(block, args.units, args.jobs)
 
 
