@@ -31,7 +31,7 @@ class fl_ul_driver;
     t.gap_pct = cfg.gap_pct;
     t.gap_max = cfg.gap_pct == 0 ? 0 : 20;
     t.bad_pct = cfg.bad_frame_pct;
-    if (!t.randomize()) $error("flit draw failed");
+    t.draw();
     t.id = frames++;
     return t;
   endfunction

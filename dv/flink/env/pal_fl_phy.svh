@@ -165,7 +165,7 @@ class fl_phy;
             cfg.err_one_in[d] - 1
         ) == 0) begin
       e = new();
-      if (!e.randomize()) $error("channel error draw failed");
+      e.draw();
       case (cfg.profile[d])
         PROFILE_CORRECTABLE: e.kind = ERR_BITS;
         PROFILE_UNCORR: e.kind = ERR_UNCORR;

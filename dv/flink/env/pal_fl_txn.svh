@@ -83,7 +83,36 @@ class fl_flit_txn;
 
   // Bulk data is drawn with $urandom, which is far faster than randomize
   function void post_randomize();
+    fill();
+  endfunction
+
+  function void fill();
     for (int i = 0; i < PAL_FL_PAYLOAD_BYTES / 4; i++) payload[32*i+:32] = $urandom;
+  endfunction
+
+  // Draw a random frame with the distributions of c_frame and c_gap. The
+  // drivers draw one frame per flit, so they use $urandom here and leave
+  // randomize() to frames that a test constrains.
+  function void draw();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 100 - bad_pct) frame = FRAME_GOOD;
+    else if (pick < 100 - bad_pct + bad_pct / 2) frame = FRAME_EARLY;
+    else frame = FRAME_LATE;
+    case (frame)
+      FRAME_EARLY: beats = $urandom_range(3, 1);
+      FRAME_LATE: beats = $urandom_range(7, 5);
+      default: beats = 4;
+    endcase
+    gap_before = draw_gap();
+    gap_mid = draw_gap();
+    gap_beat = gap_pct == 0 ? 0 : $urandom_range(beats - 1);
+    fill();
+  endfunction
+
+  function int unsigned draw_gap();
+    if (gap_pct == 0 || gap_max == 0 || $urandom_range(99) >= gap_pct) return 0;
+    return $urandom_range(gap_max, 1);
   endfunction
 
   function bit [511:0] beat_data(int b);
@@ -115,6 +144,17 @@ class fl_chan_err;
 
   function new();
     burst_max = 25;
+  endfunction
+
+  // Draw the damage of one flit within c_burst, with $urandom because the
+  // channel draws one for every flit that it damages at random
+  function void draw();
+    kind = err_kind_e'($urandom_range(ERR_CUT));
+    burst_len = $urandom_range(burst_max, 1);
+    offset = $urandom_range(2048 - burst_len);
+    lanes = 4'($urandom_range(15, 1));
+    hdr_fault = hdr_fault_e'($urandom_range(HDR_ACK_FAR));
+    cut_beat = $urandom_range(3, 1);
   endfunction
 
   // Bytes of one interleave, distinct positions
