@@ -48,6 +48,10 @@ run_seed = $(word 3,$(subst -, ,$(1)))
 run_list = $(call bench_list_$(call run_kind,$(1)),$(call run_name,$(1)))
 run_args = $(call bench_args_$(call run_kind,$(1)),$(call run_name,$(1)))
 
+# Prefix of every pooled job's command, empty unless you time the jobs,
+# for example TIME_JOB='/usr/bin/time -a -o times.txt -f "%e %U %S %C"'
+TIME_JOB ?=
+
 # Result files of the mutant table of block $(1), read from $(2)
 mutant_results = $(foreach i,$(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ { print $$1 }' $(2)),$(BUILD)/mutants/$(1)-$(i).result)
 
@@ -109,7 +113,7 @@ $(BUILD)/test/%.result: FORCE
 	@verdict="$(call run_kind,$*) $(call run_name,$*) seed $(call run_seed,$*)"; \
 	list=$(call run_list,$*); \
 	if [ ! -f "$$list" ]; then echo "FAIL $$verdict (no $$list)" > $@; \
-	elif $(call sim_run,$$list,tb,$(call run_seed,$*)) $(call run_args,$*) \
+	elif $(TIME_JOB) $(call sim_run,$$list,tb,$(call run_seed,$*)) $(call run_args,$*) \
 	     $(sim_flags_$(call run_name,$*)) > $(BUILD)/test/$*.log 2>&1; then \
 	  echo "PASS $$verdict" > $@; \
 	else echo "FAIL $$verdict (see $(BUILD)/test/$*.log)" > $@; fi; \
@@ -174,7 +178,7 @@ $(BUILD)/formal/%.result: FORCE
 	@rm -f $@
 	@p=$(filter %/$*.sby,$(PROOFS)); \
 	echo "formal: $$p"; \
-	if sby -f --prefix $(BUILD)/formal/$* $$p > $(BUILD)/formal/$*.log 2>&1 \
+	if $(TIME_JOB) sby -f --prefix $(BUILD)/formal/$* $$p > $(BUILD)/formal/$*.log 2>&1 \
 	   && grep -q 'DONE (PASS' $(BUILD)/formal/$*.log \
 	   && ! grep -E -q 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $(BUILD)/formal/$*.log; then \
 	  echo "PASS $*" > $@; \
@@ -190,7 +194,7 @@ mutants: $(call mutant_results,bridge,dv/mutants.tsv)
 
 $(BUILD)/mutants/%.result: FORCE
 	@mkdir -p $(@D)
-	@python3 scripts/mutants.py --block $(word 1,$(subst -, ,$*)) one $(word 2,$(subst -, ,$*)) --result $@
+	@$(TIME_JOB) python3 scripts/mutants.py --block $(word 1,$(subst -, ,$*)) one $(word 2,$(subst -, ,$*)) --result $@
 
 clean:
 	rm -rf $(BUILD)

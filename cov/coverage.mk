@@ -46,12 +46,12 @@ COV_BUILDS := $(patsubst %/files.f,$(COV_DIR)/build/%/built,$(wildcard dv/*/file
 $(COV_BUILDS):
 
 $(COV_DIR)/build/%/built: FORCE
-	@cov/run.sh build $(COV_DIR)/build/$* $*/files.f
+	@$(TIME_JOB) cov/run.sh build $(COV_DIR)/build/$* $*/files.f
 
 # Run one test on its testbench's build, which it alone waits for
 .SECONDEXPANSION:
 $(COV_DIR)/runs/%.verdict: $$(call cov_build,$$*)/built FORCE
-	@cov/run.sh run $(call cov_build,$*) $(COV_DIR)/runs $* $(call run_seed,$*) $(call run_args,$*)
+	@$(TIME_JOB) cov/run.sh run $(call cov_build,$*) $(COV_DIR)/runs $* $(call run_seed,$*) $(call run_args,$*)
 
 # One testbench, a unit name or a top-level test, reported without the gate
 coverage-%:

@@ -17,6 +17,9 @@ step=${1:-}
 
 # Build one testbench, with the exclusions read before the sources. The C++
 # compile is left without -j so that it takes its jobs from the make pool.
+# Its optimized part is compiled at -O1, not Verilator's -Os: on the flit
+# decoder's testbench that took a third less processor time to build and
+# ran its test about as fast.
 build() {
   dir=$1
   list=$2
@@ -24,7 +27,8 @@ build() {
   rm -f "$dir/built"
   echo "coverage: building $dir from $list"
   if [ -f "$list" ] && verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style cov/exclusions.vlt -f "$list" dv/c/pal_dpi.c \
+       -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+       cov/exclusions.vlt -f "$list" dv/c/pal_dpi.c \
        --top-module tb --Mdir "$dir/obj" -o Vtb -LDFLAGS -lz > "$dir/build.log" 2>&1; then
     touch "$dir/built"
     echo "coverage: built $dir"
