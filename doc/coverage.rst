@@ -28,12 +28,22 @@ a single testbench with ``make coverage-NAME``, where NAME is a unit
 prints the same figures but applies no percentage gate and does not look
 at the cover points.
 
+Each build and each run is a job of the make pool that the other
+verification goals share (see "Running the whole set" in the test plan).
+A run waits only for the build of its own testbench, and the C++ compile
+of a build takes its jobs from the same pool. The two top-level builds
+start ahead of the other jobs because each of them, with its longest
+run, is the longest chain of the whole set. Every ``make coverage`` calls
+Verilator again, which skips a build whose sources did not change.
+
 The Verilator options are ``--binary --timing --assert --coverage-line
 --coverage-user`` with zlib linked for the DPI model, and
 ``cov/exclusions.vlt`` is read before the sources. Toggle coverage is off.
 Each run is limited to 600 seconds (``COV_TIMEOUT``). lcov comes from
-Debian's package ``lcov``, which ``.ci/run`` installs. The results are
-placed in ``build/cov/all`` (or ``build/cov/NAME``):
+Debian's package ``lcov``, which ``.ci/run`` installs. Each run leaves
+its data, its output and a one-line verdict in ``build/cov/runs``, named
+as in ``make test`` (``top-random-3.dat``). The report of a set is placed
+in ``build/cov/all`` (or ``build/cov/NAME``):
 
 .. list-table::
    :header-rows: 1
@@ -51,10 +61,11 @@ placed in ``build/cov/all`` (or ``build/cov/NAME``):
        ``%00`` were never run
    * - ``merged.dat``, ``cover.dat``
      - Merged data of every run, and its covergroup bins alone
-   * - ``dat/KIND-NAME-SEED.log``
-     - Output of each run
+   * - ``dat/KIND-NAME-SEED.dat``
+     - Links to the data of the set's passing runs in ``build/cov/runs``
 
-The builds are kept in ``build/cov/build``.
+The builds are kept in ``build/cov/build``, in the folder of each
+testbench's file list (``build/cov/build/dv/top``).
 
 What is measured
 ----------------
