@@ -16,8 +16,10 @@ step=${1:-}
 [ $# -gt 0 ] && shift
 
 # Build one testbench, with the exclusions read before the sources. The C++
-# compile is left without -j so that it takes its jobs from the make pool.
-# Its optimized part is compiled at -O1, not Verilator's -Os: on the flit
+# compile is left without -j so that it takes its jobs from the make pool,
+# and its files are joined into two groups as -j 2 did before, because
+# without -j Verilator compiles each of the many small files on its own.
+# The optimized part is compiled at -O1, not Verilator's -Os: on the flit
 # decoder's testbench that took a third less processor time to build and
 # ran its test about as fast.
 build() {
@@ -27,7 +29,7 @@ build() {
   rm -f "$dir/built"
   echo "coverage: building $dir from $list"
   if [ -f "$list" ] && verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
+       -Wno-fatal -Wno-lint -Wno-style --output-groups 2 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 \
        cov/exclusions.vlt -f "$list" dv/c/pal_dpi.c \
        --top-module tb --Mdir "$dir/obj" -o Vtb -LDFLAGS -lz > "$dir/build.log" 2>&1; then
     touch "$dir/built"
