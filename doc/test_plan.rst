@@ -40,6 +40,87 @@ until the first reset, because before it the request is random state.
 Under Verilator the start state is zero unless ``--x-initial unique`` and
 ``+verilator+rand+reset+2`` are given, which the coverage runs do not.
 
+Running the whole set
+~~~~~~~~~~~~~~~~~~~~~
+
+CI runs ``make lint test elab coverage formal mutants``. Every simulator
+run of ``make test``, every coverage build and run, every proof file and
+every mutant is a job of one make pool, so the goals overlap and no core
+waits while one slow job of a goal finishes. The pool holds as many jobs
+as ``nproc`` reports (``JOBS``), unless you give make ``-j`` yourself. A
+failed job does not stop the others. ``make test`` prints one line for
+each run and ends with ``N passed, N failed``, and every other goal
+prints its own verdict. ``.ci/run`` runs make with ``-k``, so that every
+goal reports after a failure, and repeats the verdicts at the end of its
+log. To time every pooled job, set ``TIME_JOB`` to a command prefix, for
+example ``TIME_JOB='/usr/bin/time -a -o times.txt -f "%e %U %S %C"'``.
+
+The whole run must stay under 30 minutes on 8 cores and under 90 minutes
+of processor time, so that it stays under 45 minutes and 150 minutes when
+a third block adds its own tests. The processor time is the sum of user
+and system time of every job.
+
+The figures below are processor time (user and system) summed over the
+jobs of each part, and wall time, on a machine with 8 cores that other
+work shared at a load average of 15 to 44. The serial flow took 44
+minutes on 8 cores and about 112 minutes of processor time in its last CI
+run, which is not repeated here. Its parts were measured one at a time
+with three jobs (``JOBS=3``). The pooled flow was measured in one run of
+``make lint test elab coverage formal mutants`` in a clean clone with 8
+jobs and ``TIME_JOB`` set, so its parts overlap and only the whole run has
+a wall time. That run had not finished its coverage runs, proofs and
+mutants when the figures below were taken, so the table holds no total
+for the pooled flow and none for those parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Part (make target)
+     - Serial flow
+     - Pooled flow
+     - Change
+   * - Simulator runs (``test``), 124 runs
+     - 26.2 min, 12.2 min wall with 3 jobs
+     - 14.3 min
+     - One build thread a run
+   * - Lint (``lint``)
+     - 1.2 min, 4.5 min wall
+     - not timed apart
+     - None
+   * - Design read (``elab``)
+     - under 0.1 min, 0.2 min wall
+     - not timed apart
+     - None
+   * - Coverage build of ``dv/flink/top``
+     - 4.3 min, 10.2 min wall
+     - 3.0 min
+     - Two C++ groups at -O1
+   * - Coverage build of ``dv/top``
+     - not measured
+     - 5.8 min
+     - Two C++ groups at -O1
+   * - Coverage builds of the 15 bridge unit testbenches
+     - not measured
+     - 19.2 min
+     - Two C++ groups at -O1
+   * - Coverage build of ``dv/flink/unit/dec``, alone
+     - 8.7 min at -Os
+     - 5.6 min at -O1
+     - Two C++ groups at -O1
+
+Under Verilator a bridge ``random`` run took 50 to 58 seconds of
+processor time and ``errors`` 58 seconds, the longest runs seen.
+
+A block joins the set in its own make include, as ``flink.mk`` does. It
+appends its runs, named kind-name-seed, to ``TEST_RUNS``, defines
+``bench_list_KIND`` (the file list) and, for a top-level testbench,
+``bench_args_KIND`` (the plusargs) for each kind of run, makes
+``coverage`` depend on its own coverage target and adds its top-level
+build to ``COV_FIRST``, and makes ``mutants`` depend on its own mutant
+target, whose prerequisites ``mutant_results`` lists from its table. Its
+table and tests are named in ``scripts/mutants.py``.
+
 Testbench
 ---------
 
