@@ -138,27 +138,29 @@ tm-elab:
 endif
 
 ifneq ($(TM_TEST_RUNS),)
-# Every traffic manager unit and top-level test
-tm-test:
-	@mkdir -p $(BUILD)/tmtest
-	@rm -f $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS)))
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS)))
-	@pass=$$(cat $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS))) | grep -c '^PASS' || true); \
-	known=$$(cat $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS))) | grep -c '^KNOWN' || true); \
+# Every traffic manager unit and top-level test, run in the make pool
+TM_TEST_RESULTS = $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS)))
+
+tm-test: $(TM_TEST_RESULTS)
+	@pass=$$(cat $(TM_TEST_RESULTS) | grep -c '^PASS' || true); \
+	known=$$(cat $(TM_TEST_RESULTS) | grep -c '^KNOWN' || true); \
 	fail=$$(( $(words $(TM_TEST_RUNS)) - pass - known )); \
-	grep -h '^FAIL' $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS))) || true; \
-	grep -h '^KNOWN' $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS))) || true; \
+	grep -h '^FAIL' $(TM_TEST_RESULTS) || true; \
+	grep -h '^KNOWN' $(TM_TEST_RESULTS) || true; \
 	echo "tm-test: $$pass passed, $$fail failed, $$known failed as known issues"; \
 	test $$fail -eq 0
 endif
 
-# One run: kind-name-seed, its log beside its one-line result
-$(BUILD)/tmtest/%.result:
+# One run: kind-name-seed, its log beside its one-line result; every make
+# call reruns it
+$(BUILD)/tmtest/%.result: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
 	@kind=$(word 1,$(subst -, ,$*)); name=$(word 2,$(subst -, ,$*)); seed=$(word 3,$(subst -, ,$*)); \
 	if [ $$kind = tmunit ]; then list=dv/tm/unit/$$name/files.f; plus=; \
 	else list=dv/tm/top/files.f; plus=+test=$$name; fi; \
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
-	elif $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/tmtest/$*.log 2>&1; then \
+	elif $(TIME_JOB) $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/tmtest/$*.log 2>&1; then \
 	  echo "PASS $$kind $$name seed $$seed" > $@; \
 	elif echo " $(TM_KNOWN_FAIL) " | grep -q " $$name " \
 	  && grep -q 'checks failed' $(BUILD)/tmtest/$*.log \
@@ -224,6 +226,9 @@ tm-model:
 
 ifneq ($(strip $(TM_MUTANT_UNITS)),)
 # One-line RTL faults from dv/tm/mutants.tsv, each run on a copy of the tree
-tm-mutants:
-	python3 scripts/mutants.py --block tm run --units $(TM_MUTANT_UNITS) --jobs $(JOBS)
+# Rows of the units that have joined CI, each run as a job of the make pool
+TM_MUTANT_RESULTS = $(foreach i,$(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && index(" $(TM_MUTANT_UNITS) ", " " $$2 " ") { print $$1 }' dv/tm/mutants.tsv),$(BUILD)/mutants/tm-$(i).result)
+
+tm-mutants: $(TM_MUTANT_RESULTS)
+	python3 scripts/mutants.py --block tm report --results $(BUILD)/mutants --units $(TM_MUTANT_UNITS)
 endif
