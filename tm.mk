@@ -26,6 +26,11 @@ TM_MUTANT_UNITS :=
 # Fixed seeds, overridable per test as TM_SEEDS_<name>
 tm_seeds_of = $(or $(TM_SEEDS_$(1)),$(SEEDS))
 
+# Admission and ingress unit tests
+TM_TESTS += adm in
+TM_SEEDS_adm := 1 2 3 4
+TM_SEEDS_in := 1 2 3 4
+
 TM_TEST_RUNS := $(strip \
   $(foreach t,$(TM_TESTS),$(foreach s,$(call tm_seeds_of,$(t)),tmunit-$(t)-$(s))) \
   $(foreach t,$(TM_TOP_TESTS),$(foreach s,$(call tm_seeds_of,$(t)),tmtop-$(t)-$(s))))
