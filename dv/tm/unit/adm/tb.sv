@@ -1016,6 +1016,29 @@ module tb;
     drain();
   endtask
 
+  // Reset in the middle of traffic, a request in the first cycle after it
+  task automatic phase_reset_traffic();
+    $display("adm: resets under traffic");
+    for (int k = 0; k < 4; k++) begin
+      quiet();
+      for (int c = 0; c < CLASSES; c++) begin
+        src_on[c] = 1;
+        src_len_hi[c] = 100;
+      end
+      foreach (free_on[q]) begin
+        free_on[q] = 1;
+        p_free[q] = 20;
+      end
+      cfg.shared = 500;
+      run($urandom_range(1500, 300));
+      do_reset($urandom_range(3, 1));
+      if (ta_xoff !== 8'h00) fail("XOFF high in the first cycle after reset");
+      run(500);
+    end
+    cfg_reset_values();
+    drain();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     model = new();
@@ -1045,6 +1068,7 @@ module tb;
     phase_random(0, 6000);
     phase_random(1, 6000);
     phase_random(1, 6000);
+    phase_reset_traffic();
 
     $display("adm: %0d cycles, %0d cycles with several allowed outcomes, %0d XOFF rises", cycle,
              n_amb, n_xoff_rise);

@@ -193,6 +193,7 @@ module tb;
   int errors = 0;
   int msgs = 0;
   int cycle = 0;
+  int n_ctx_fwd;
   int n_beats, n_enq, n_drop, n_cut[5], n_reset_drop, n_write, n_fwd;
   int last_enq_queue, last_enq_cycle;
 
@@ -434,6 +435,11 @@ module tb;
     return b;
   endfunction
 
+  function automatic bit src_all_open();
+    for (int c = 0; c < CLASSES; c++) if (!src_open[c]) return 0;
+    return 1;
+  endfunction
+
   function automatic beat_t next_beat();
     beat_t b;
     int c;
@@ -573,6 +579,7 @@ module tb;
     s3_exp = e;
 
     // Stage 1
+    if (s1.valid && s2.valid && s1.cls == s2.cls && ctx_state[s1.cls] == CTX_OPEN) n_ctx_fwd++;
     stage1(s1, asks, first);
     if (ti_adm_valid_s1 !== asks)
       fail($sformatf("request %b, model %b (class %0d)", ti_adm_valid_s1, asks, s1.cls));
@@ -714,6 +721,7 @@ module tb;
   initial begin
     rst_n = 1'b0;
     quiet();
+    n_ctx_fwd = 0;
     holding = 0;
     held_beat.valid = 0;
     for (int c = 0; c < CLASSES; c++) src_open[c] = 0;
@@ -823,11 +831,19 @@ module tb;
     for (int k = 0; k < 4; k++) begin
       quiet();
       src_on = 1;
-      src_len_lo = 300;
-      src_len_hi = 1200;
+      src_len_lo = 2000;
+      src_len_hi = 9216;
       p_drop = 10;
       p_cut_later = 2;
-      run($urandom_range(400, 100));
+      run($urandom_range(200, 20));
+      begin
+        int guard = 0;
+        while (!src_all_open() && guard < 2000) begin
+          step();
+          guard++;
+        end
+        if (!src_all_open()) fail("classes not all in the middle of a packet before reset");
+      end
       begin
         int base, open;
         base = n_reset_drop;
@@ -867,6 +883,8 @@ module tb;
              n_write, n_enq, n_drop);
     $display("in: cuts abort %0d, oversize %0d, TKEEP %0d, lossy %0d, overrun %0d, reset discards %0d",
              n_cut[0], n_cut[1], n_cut[2], n_cut[3], n_cut[4], n_reset_drop);
+    $display("in: %0d beats followed a beat of their open packet in the cycle before", n_ctx_fwd);
+    if (n_ctx_fwd < 1000) fail("too few beats of one packet on consecutive cycles");
     if (errors == 0) $display("PASS: pal_tm_in unit test, %0d cycles", cycle);
     else $fatal(1, "FAIL: pal_tm_in unit test, %0d errors", errors);
     $finish;
