@@ -215,7 +215,6 @@ module tb;
       cfg.headroom[c] = 16;
       cfg.xon_delta[c] = 16;
     end
-    drive_cfg();
   endtask
 
   function automatic int thresh(input int free_shared, input int code);
@@ -520,6 +519,27 @@ module tb;
     ti_adm_queue_s1 = 6'(prev_queue);
   endtask
 
+  int trace_from = 0;
+
+  // Print the cycle's request, answer, frees and the states that may follow
+  task automatic trace_cycle(input bit fv[3], input int fq[3]);
+    $display("trace %0d: ans %0b/%0d for queue %0d first %0b, frees %0b:%0d %0b:%0d %0b:%0d",
+             cycle, ta_ans_valid_s2, ta_ans_s2, prev_queue, prev_first, fv[0], fq[0], fv[1], fq[1],
+             fv[2], fq[2]);
+    for (int c = 0; c < CLASSES; c++)
+      $display("trace   c%0d ll %0b min %0d/%0d mu %0d su %0d hu %0d", c, cfg_hist[0].lossless[c],
+               cfg_hist[0].min[c], cfg_hist[1].min[c], model.mu[c], model.su[c], model.hu[c]);
+    foreach (fq[i])
+      if (fv[i])
+        $display("trace   q%0d qm %0d qs %0d", fq[i], model.qm[fq[i]], model.qs[fq[i]]);
+    if (prev_valid)
+      $display("trace   q%0d qm %0d qs %0d", prev_queue, model.qm[prev_queue], model.qs[prev_queue]);
+    foreach (cand[i]) $display("trace   candidate %0d used %0d", i, cand[i].used);
+    for (int q = 0; q < QUEUES; q++)
+      if (!cfg_hist[0].lossless[q%8] && model.qm[q] + model.qs[q] > 0)
+        $display("trace   lossy q%0d qm %0d qs %0d", q, model.qm[q], model.qs[q]);
+  endtask
+
   // One cycle: inputs set at the falling edge, outputs read after them
   task automatic step();
     bit fv[3];
@@ -558,6 +578,8 @@ module tb;
     end
 
     model_cycle(fv, fq);
+    if (trace_from > 0 && cycle >= trace_from && cycle < trace_from + 10)
+      trace_cycle(fv, fq);
     pick_request();
   endtask
 
@@ -979,10 +1001,17 @@ module tb;
 
   // Random traffic, settings rewritten under it
   task automatic phase_random(input bit rewrite, input int cycles);
-    $display("adm: random traffic%s", rewrite ? " with thresholds rewritten" : "");
+    $display("adm: random traffic%s", rewrite ? " with thresholds and LOSSLESS rewritten" : "");
     do_reset($urandom_range(4, 1));
     quiet();
     mark();
+
+    // Change LOSSLESS only while disabled and empty
+    cfg.enable = 0;
+    run(3);
+    cfg.lossless = rewrite ? 8'($urandom) : 8'h3F;
+    run(3);
+    cfg.enable = 1;
     cfg.shared = $urandom_range(2808, 200);
     for (int c = 0; c < CLASSES; c++) begin
       src_on[c] = 1;
@@ -1012,8 +1041,17 @@ module tb;
       if ($urandom_range(9) == 0)
         foreach (free_on[q]) free_on[q] = $urandom_range(3) != 0;
     end
-    cfg_reset_values();
+    begin
+      bit [7:0] lossless = cfg.lossless;
+      cfg_reset_values();
+      cfg.lossless = lossless;
+    end
     drain();
+    cfg.enable = 0;
+    run(3);
+    cfg.lossless = 8'h3F;
+    run(3);
+    cfg.enable = 1;
   endtask
 
   // Reset in the middle of traffic, a request in the first cycle after it
@@ -1041,9 +1079,11 @@ module tb;
 
   initial begin
     rst_n = 1'b0;
+    void'($value$plusargs("trace_from=%d", trace_from));
     model = new();
     model.clear();
     cfg_reset_values();
+    drive_cfg();
     quiet();
     foreach (held[q]) held[q] = 0;
     prev_valid = 0;

@@ -432,6 +432,9 @@ module tb;
       if (!keep_fault(b.keep, b.last)) b.keep[0] = 1'b0;
     end
     if (b.last) src_open[c] = 0;
+
+    // TUSER without TLAST must be ignored
+    if (!b.last && $urandom_range(15) == 0) b.user = 1;
     return b;
   endfunction
 
