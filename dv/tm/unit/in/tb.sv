@@ -194,6 +194,8 @@ module tb;
   int msgs = 0;
   int cycle = 0;
   int n_ctx_fwd;
+  int n_e1_beats;
+  bit first_after_reset;
   int n_beats, n_enq, n_drop, n_cut[5], n_reset_drop, n_write, n_fwd;
   int last_enq_queue, last_enq_cycle;
 
@@ -559,6 +561,13 @@ module tb;
     drive_beat(held_beat);
     #0.1;
 
+    // First edge after reset takes nothing
+    if (first_after_reset) begin
+      if (s_axis_tready !== 1'b0) fail("TREADY high at the first edge after reset");
+      if (held_beat.valid) n_e1_beats++;
+      first_after_reset = 0;
+    end
+
     // Stage 3 of the beat two cycles older
     check_s3(s3_exp);
     check_events();
@@ -651,6 +660,7 @@ module tb;
     #0.5 rst_n = 1;
     model_reset();
     holding = held_beat.valid;
+    first_after_reset = 1;
   endtask
 
   task automatic quiet();
@@ -725,6 +735,8 @@ module tb;
     rst_n = 1'b0;
     quiet();
     n_ctx_fwd = 0;
+    n_e1_beats = 0;
+    first_after_reset = 0;
     holding = 0;
     held_beat.valid = 0;
     for (int c = 0; c < CLASSES; c++) src_open[c] = 0;
@@ -736,7 +748,6 @@ module tb;
     src_len_lo = 200;
     src_len_hi = 200;
     step();
-    if (s_axis_tready !== 1'b0) fail("TREADY high at the first edge after reset");
     src_fixed_class = -1;
     src_len_lo = 1;
     src_len_hi = 64;
@@ -886,6 +897,8 @@ module tb;
              n_write, n_enq, n_drop);
     $display("in: cuts abort %0d, oversize %0d, TKEEP %0d, lossy %0d, overrun %0d, reset discards %0d",
              n_cut[0], n_cut[1], n_cut[2], n_cut[3], n_cut[4], n_reset_drop);
+    $display("in: %0d beats presented at the first edge after a reset", n_e1_beats);
+    if (n_e1_beats < 5) fail("too few beats at the first edge after reset");
     $display("in: %0d beats followed a beat of their open packet in the cycle before", n_ctx_fwd);
     if (n_ctx_fwd < 1000) fail("too few beats of one packet on consecutive cycles");
     if (errors == 0) $display("PASS: pal_tm_in unit test, %0d cycles", cycle);
