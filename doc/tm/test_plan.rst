@@ -166,9 +166,12 @@ specification gives no cycle for them.
      - Every cause at random, with MAX_LEN 2,500 and source gaps.
      - All
 
-The model of the context forward (model finding T1) is exercised by every
-beat that follows a beat of its own packet in the cycle before, and the
-test requires at least 1,000 of them.
+The context forward (model finding T1) is exercised by every beat that
+follows a beat of its own packet in the cycle before, and the test
+requires at least 1,000 of them. It also requires at least 20 beats that
+follow a dropped or cut beat of their class in the cycle before. Such a
+beat must not ask admission, so ``ti_adm_valid_s1`` depends on
+``ta_ans_s2`` of the same cycle.
 
 Choices where the specification is silent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -195,6 +195,7 @@ module tb;
   int cycle = 0;
   int n_ctx_fwd;
   int n_e1_beats;
+  int n_fwd_refused;
   bit first_after_reset;
   int n_beats, n_enq, n_drop, n_cut[5], n_reset_drop, n_write, n_fwd;
   int last_enq_queue, last_enq_cycle;
@@ -592,6 +593,8 @@ module tb;
 
     // Stage 1
     if (s1.valid && s2.valid && s1.cls == s2.cls && ctx_state[s1.cls] == CTX_OPEN) n_ctx_fwd++;
+    if (s1.valid && s2.valid && s1.cls == s2.cls && s2_asks && s2_ans != ANS_TAKE && !s2.last)
+      n_fwd_refused++;
     stage1(s1, asks, first);
     if (ti_adm_valid_s1 !== asks)
       fail($sformatf("request %b, model %b (class %0d)", ti_adm_valid_s1, asks, s1.cls));
@@ -736,6 +739,7 @@ module tb;
     quiet();
     n_ctx_fwd = 0;
     n_e1_beats = 0;
+    n_fwd_refused = 0;
     first_after_reset = 0;
     holding = 0;
     held_beat.valid = 0;
@@ -897,6 +901,9 @@ module tb;
              n_write, n_enq, n_drop);
     $display("in: cuts abort %0d, oversize %0d, TKEEP %0d, lossy %0d, overrun %0d, reset discards %0d",
              n_cut[0], n_cut[1], n_cut[2], n_cut[3], n_cut[4], n_reset_drop);
+    $display("in: %0d beats followed a refused beat of their class in the cycle before",
+             n_fwd_refused);
+    if (n_fwd_refused < 20) fail("too few beats right after a drop or cut of their packet");
     $display("in: %0d beats presented at the first edge after a reset", n_e1_beats);
     if (n_e1_beats < 5) fail("too few beats at the first edge after reset");
     $display("in: %0d beats followed a beat of their open packet in the cycle before", n_ctx_fwd);
