@@ -541,12 +541,10 @@ module tb;
   endtask
 
   // One cycle: inputs set at the falling edge, outputs read after them
-  task automatic step();
+  task automatic cycle_step();
     bit fv[3];
     int fq[3];
-    @(negedge clk);
-    cycle++;
-    if (cycle > MAX_CYCLES) $fatal(1, "adm: cycle watchdog expired at cycle %0d", cycle);
+    if (cycle + 1 > MAX_CYCLES) $fatal(1, "adm: cycle watchdog expired at cycle %0d", cycle + 1);
 
     for (int i = HIST - 1; i > 0; i--) begin
       cfg_hist[i] = cfg_hist[i-1];
@@ -581,10 +579,31 @@ module tb;
     if (trace_from > 0 && cycle >= trace_from && cycle < trace_from + 10)
       trace_cycle(fv, fq);
     pick_request();
+    cycles_done++;
   endtask
 
+  // Cycles run in one process only, because the simulators copy a task into
+  // every place it is called from
+  bit stepping = 0;
+  int cycles_done = 0;
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (stepping) begin
+        cycle++;
+        cycle_step();
+      end
+    end
+
   task automatic run(input int n);
-    repeat (n) step();
+    int target;
+    target = cycles_done + n;
+    wait (cycles_done >= target);
+  endtask
+
+  task automatic step();
+    run(1);
   endtask
 
   task automatic quiet();
@@ -649,6 +668,7 @@ module tb;
   endtask
 
   task automatic do_reset(input int hold);
+    stepping = 0;
     @(negedge clk);
     rst_n = 0;
     ti_adm_valid_s1 = 0;
@@ -660,6 +680,7 @@ module tb;
     // Release between edges, so the next step is the first cycle after reset
     @(posedge clk);
     #0.5 rst_n = 1;
+    stepping = 1;
     model.clear();
     cand = {};
     foreach (held[q]) held[q] = 0;
