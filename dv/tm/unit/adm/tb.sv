@@ -582,8 +582,8 @@ module tb;
     cycles_done++;
   endtask
 
-  // Cycles run in one process only, because the simulators copy a task into
-  // every place it is called from
+  // Run every cycle from this one process. Verilator copies a task into each
+  // place that calls it, and the model called from every phase would not compile.
   bit stepping = 0;
   int cycles_done = 0;
 
