@@ -61,7 +61,9 @@ the ``xoff`` pin must match one of the model's states exactly.
      - ALPHA code 0, HEADROOM 9, lossy classes congesting four ports.
        Class 0 holds one 144-cell packet, then sends a 144-cell packet
        that XOFF stops in its middle. After 300 cycles the held packet is
-       freed. The jumbo packet must complete with no cut and no drop.
+       freed. XOFF must stay high after the headroom empties until the
+       class's shared use is zero, and the jumbo packet must complete with
+       no cut and no drop.
      - Finding 3
    * - XON held
      - Class 1 crosses into headroom behind a lossy flood with its port

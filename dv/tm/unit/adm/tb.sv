@@ -772,6 +772,7 @@ module tb;
     int cut0;
     int stall = 0;
     int jumbo_taken;
+    int shared_wait = 0;
     bit saw_xoff = 0;
     int guard = 0;
     $display("adm: jumbo lossless packet stopped by XOFF at ALPHA code 0, lossy queues congested");
@@ -825,8 +826,11 @@ module tb;
     while (ctx_open[0] && guard < 20000) begin
       step();
       guard++;
+      if (ta_xoff[0] && fld(ta_class_headroom, 0) == 0) shared_wait++;
     end
     src_on[0] = 0;
+    $display("adm: %0d cycles with headroom empty and XOFF held for shared use", shared_wait);
+    if (shared_wait == 0) fail("XOFF never waited on shared use with the headroom empty");
     if (ctx_open[0]) fail("jumbo packet did not complete after XON");
     if (cuts(0) != 0) fail($sformatf("%0d lossless cuts in the jumbo phase", cuts(0)));
     if (drops(0) != 0) fail("lossless packet dropped");
