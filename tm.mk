@@ -49,7 +49,7 @@ TM_KNOWN_KINDS_sch_dwrr := failures of: dwrr share$$
 TM_TOP_TESTS :=
 
 # Units whose share of the mutant table has joined CI
-TM_MUTANT_UNITS := buf qm sch out
+TM_MUTANT_UNITS := in adm buf qm sch out
 
 # Fixed seeds, overridable per test as TM_SEEDS_<name>
 tm_seeds_of = $(or $(TM_SEEDS_$(1)),$(SEEDS))

@@ -468,7 +468,8 @@ Ingress
      - The bank written in the next cycle, decoded from stage 2
        registers. Raised for every beat in stage 2 that asked admission,
        before the answer is known, so it may name a bank that is then not
-       written.
+       written, and low in every other cycle, because a named bank costs
+       the reads a slot.
    * - ``ti_wr_valid_s3``
      - buf
      - 1

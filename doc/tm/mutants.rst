@@ -58,8 +58,9 @@ only add rows.
 Results
 -------
 
-The rows of the cell buffer and the queue manager have joined CI. Each
-other unit's rows join when its unit test passes.
+The rows of the ingress, admission, cell buffer, queue manager, scheduler
+and port output have joined CI. The registers' rows (28 to 30) join when
+their test, the top-level ``smoke``, passes.
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +68,11 @@ other unit's rows join when its unit test passes.
 
    * - Row
      - Result
-   * - 11 to 13, 15 to 18
-     - Killed by their unit tests.
+   * - 1 to 13, 15 to 27
+     - Killed by their unit tests. Row 1 (the write bank named for a beat
+       that did not ask admission) survived the ingress test at first, and
+       the test now checks that the write bank is named only for a beat
+       that asked.
    * - 14
      - Survives and is waived. The fault writes the pad bits above the
        side field in the side macro's row as ones, and those bits are never

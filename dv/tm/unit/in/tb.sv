@@ -576,6 +576,8 @@ module tb;
     // Stage 2
     if (s2_asks) begin
       if (!ti_wr_bank_valid_s2) fail("write bank not raised for a beat that asked admission");
+    end else if (ti_wr_bank_valid_s2) begin
+      fail("write bank raised for a cycle with no beat that asked admission");
     end
     stage2(s2, s2_asks, s2_first, s2_ans, take_exp, e);
     if (ti_alloc_take_s2 !== take_exp)
