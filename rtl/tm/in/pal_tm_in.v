@@ -191,6 +191,7 @@ module pal_tm_in (
   reg [LEN_W-1:0] max_len_s2;
   reg [PAL_TM_SIDE_BYTES_W-1:0] last_code_s2;
   reg [CELL_W-1:0] tail_s2;
+  reg [BANK_W-1:0] wr_bank_s2;
   reg after_reset_s2;
   reg [1:0] state_next_s2;
 
@@ -251,6 +252,17 @@ module pal_tm_in (
   wire tail_forward;
   assign tail_forward = take_s2 && last_s2 && (queue_s2 == queue_s1);
 
+  // Bank the beat will write, known in stage 1 so that the bank named for
+  // the write leaves a register. A later beat of a packet whose beat in
+  // stage 2 takes a cell writes that cell.
+  wire [CELL_W-1:0] tail_next_s1;
+  wire [BANK_W-1:0] next_bank_s1;
+  wire [BANK_W-1:0] bank_next_s1;
+  assign tail_next_s1 = tail_forward ? tb_alloc_cell : tail[queue_s1];
+  assign next_bank_s1 = (same_class && take_s2) ? tb_alloc_cell[PAL_TM_CELL_BANK_LSB+:BANK_W]
+      : ctx_next[class_s1][PAL_TM_CELL_BANK_LSB+:BANK_W];
+  assign bank_next_s1 = first_s1 ? tail_next_s1[PAL_TM_CELL_BANK_LSB+:BANK_W] : next_bank_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
@@ -276,7 +288,8 @@ module pal_tm_in (
     bytes_s2 <= bytes_after_s1;
     max_len_s2 <= max_len_s1;
     last_code_s2 <= beat_bytes_s1[PAL_TM_SIDE_BYTES_W-1:0] - BYTES_ONE[PAL_TM_SIDE_BYTES_W-1:0];
-    tail_s2 <= tail_forward ? tb_alloc_cell : tail[queue_s1];
+    tail_s2 <= tail_next_s1;
+    wr_bank_s2 <= bank_next_s1;
   end
 
   // Stage 2: admission's answer and the allocation
@@ -301,7 +314,7 @@ module pal_tm_in (
 
   assign ti_alloc_take_s2 = take_s2;
   assign ti_wr_bank_valid_s2 = valid_s2 && asked_s2;
-  assign ti_wr_bank_s2 = cell_s2[PAL_TM_CELL_BANK_LSB+:BANK_W];
+  assign ti_wr_bank_s2 = wr_bank_s2;
 
   // Next state of the beat's context
   always @(*) begin
