@@ -204,6 +204,98 @@ cycle before).
      - A reset under load, then traffic again.
      - Reset in mid-traffic.
 
+Proofs
+------
+
+The cell buffer and the queue manager are proved together by SymbiYosys in
+``formal/tm_buf``, at a size where the pipeline's requests collide within
+a few cycles. The proof reads the RTL unchanged, with the two include files
+``pal_tm_params.vh`` and ``pal_tm_cell.vh`` replaced by the reduced copies
+in ``formal/tm_buf/include``. Every RTL file of the two units builds at
+that size without a warning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Size
+     - Value
+   * - Cells
+     - 8, in 2 banks of 4 rows
+   * - Queues
+     - 2, their tails and heads at cells 0 and 1 out of reset
+   * - Reserved cap per bank
+     - 2
+   * - Walker chain FIFO
+     - 2 chains
+   * - Cell data
+     - 3 bits, which carry the packet's tag
+
+The harness (``formal/tm_buf/pal_tm_buf_fv.sv``) drives both units as the
+ingress and the read engine would, with inputs chosen by the solver. The
+ingress stand-in keeps the tail table and one open packet. A beat names
+its bank in stage 2, takes the offered cell unless it is cut, and writes
+its cell in stage 3 with NEXT set to the cell it took. A last beat moves
+the tail and enqueues with the old tail as head. A beat that is cut, or
+finds no offered cell, hands an open packet's chain to the walker. The
+read engine stand-in has one reader per queue with one read in flight. It
+reads the queue's head when the queue is ready and then each NEXT until
+EOP, on either read slot, with the two reads of a cycle on distinct banks
+away from the write. Cuts wait while the walker's FIFO could fill, because
+two chains is far below the design's depth.
+
+The harness keeps the owner of every cell (free, reserved, in the open
+packet, queued, being read, with the walker), its side field and its
+packet's tag. Run ``sby -f --prefix build/formal/tm_buf
+formal/tm_buf/tm_buf.sby``, or ``make formal`` for all proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 14 26
+
+   * - Task
+     - Proved
+     - Depth
+     - Run time
+   * - ``cells``
+     - A take finds a free cell, a write a reserved one, a port read a
+       queued one, the walker only cut cells. Every free is of a cell
+       being read or with the walker, and the frees of a cycle are of
+       distinct cells. The bitmaps (with the frees registered the cycle
+       before) hold exactly the free cells, each bank's reserved count
+       equals its reserved cells, and ``tb_free_cells`` equals the free
+       cells.
+     - 13 cycles (bounded)
+     - about 2 minutes (``abc bmc3``)
+   * - ``order``
+     - A port read returns two cycles after its request, on its slot,
+       with its tag, and returns the side field written for its cell.
+       Every cell returned for a queue carries the tag of the queue's
+       oldest packet still to leave, so packets leave whole and in
+       enqueue order.
+     - 15 cycles (bounded)
+     - about 2 minutes (``abc bmc3``)
+
+The same properties run in simulation as concurrent assertions of the
+bound checkers. ``pal_tm_buf_chk`` follows each cell's owner from the
+buffer's own ports (free, reserved, written, being read, returning) and
+checks the reserved counts and the returned side fields.
+``pal_tm_qm_chk`` checks the order by the shape of each packet, its cell
+count and last-cell bytes, because the queue manager does not see the
+data.
+
+Not proved:
+
+* Nothing beyond the stated depths. PDR was run on both tasks and had
+  closed neither after five minutes.
+* The walker's FIFO depth, because the harness holds cuts while it could
+  fill.
+* More than one open packet, more than one reader per queue, and the
+  forwards of the ingress and the scheduler, which the stand-ins replace.
+* Progress: that every cut chain and every queued packet is eventually
+  freed.
+* The allocator's bank choice, the cap rules and the write-run bound.
+
 Known issues
 ------------
 
