@@ -51,6 +51,62 @@ module pal_tm_qm_chk (
     end
   end
 
+  // Packets of each queue in enqueue order, by cells and last-cell bytes
+  int order_cells[64][$];
+  int order_last[64][$];
+  int leaving[64];
+  int head_cells[64];
+  int head_last[64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < 64; q++) begin
+        order_cells[q].delete();
+        order_last[q].delete();
+        leaving[q] <= 0;
+      end
+    end else begin
+      if (tb_rd0_valid && tb_rd0_side[12]) begin
+        void'(order_cells[tb_rd0_tag[5:0]].pop_front());
+        void'(order_last[tb_rd0_tag[5:0]].pop_front());
+      end
+      if (tb_rd1_valid && tb_rd1_side[12]) begin
+        void'(order_cells[tb_rd1_tag[5:0]].pop_front());
+        void'(order_last[tb_rd1_tag[5:0]].pop_front());
+      end
+      if (ti_enq_valid_s3) begin
+        order_cells[ti_enq_queue_s3].push_back(int'(ti_enq_cells_s3));
+        order_last[ti_enq_queue_s3].push_back(int'((ti_enq_bytes_s3 - 14'd1) % 14'd64));
+      end
+      for (int q = 0; q < 64; q++) begin
+        if ((tb_rd0_valid && tb_rd0_tag[5:0] == q) || (tb_rd1_valid && tb_rd1_tag[5:0] == q))
+          leaving[q] <= ((tb_rd0_valid && tb_rd0_tag[5:0] == q && tb_rd0_side[12])
+              || (tb_rd1_valid && tb_rd1_tag[5:0] == q && tb_rd1_side[12])) ? 0 : leaving[q] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < 64; q++) begin
+      head_cells[q] = (order_cells[q].size() > 0) ? order_cells[q][0] : -1;
+      head_last[q]  = (order_last[q].size() > 0) ? order_last[q][0] : -1;
+    end
+  end
+
+  // A packet's last cell returns after as many cells as the queue's oldest
+  // packet has, with that packet's last-cell bytes
+  a_order0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_rd0_valid && tb_rd0_side[12] |-> leaving[tb_rd0_tag[5:0]] + 1 == head_cells[tb_rd0_tag[5:0]]
+      && int'(tb_rd0_side[18:13]) == head_last[tb_rd0_tag[5:0]])
+  else $error("pal_tm_qm: queue %0d packet left out of order", tb_rd0_tag[5:0]);
+
+  a_order1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_rd1_valid && tb_rd1_side[12] |-> leaving[tb_rd1_tag[5:0]] + 1 == head_cells[tb_rd1_tag[5:0]]
+      && int'(tb_rd1_side[18:13]) == head_last[tb_rd1_tag[5:0]])
+  else $error("pal_tm_qm: queue %0d packet left out of order", tb_rd1_tag[5:0]);
+
   // Two returns of one cycle belong to two queues
   a_returns_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
