@@ -266,7 +266,7 @@ formal/tm_buf/tm_buf.sby``, or ``make formal`` for all proofs.
        equals its reserved cells, and ``tb_free_cells`` equals the free
        cells.
      - 13 cycles (bounded)
-     - about 2 minutes (``abc bmc3``)
+     - about 3 minutes (``abc bmc3``)
    * - ``order``
      - A port read returns two cycles after its request, on its slot,
        with its tag, and returns the side field written for its cell.
@@ -274,12 +274,51 @@ formal/tm_buf/tm_buf.sby``, or ``make formal`` for all proofs.
        oldest packet still to leave, so packets leave whole and in
        enqueue order.
      - 15 cycles (bounded)
-     - about 2 minutes (``abc bmc3``)
+     - about 2.5 minutes (``abc bmc3``)
+   * - ``reach``
+     - Covers that the depths above reach a walker free, a full buffer
+       (``tb_alloc_valid`` low), a cell taken again after its free, a
+       queue's second packet leaving and two returns in one cycle. All
+       are reached by step 10.
+     - 13 cycles (cover)
+     - a few seconds (``smtbmc yices``)
+
+The three tasks run at once, and the file passes in about three minutes
+on the shared machine. Each of the deliberate test bugs below was applied
+to a copy of the RTL, and the proof failed as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 22 16
+
+   * - File
+     - Deliberate test bug
+     - Failing assertion
+     - Step
+   * - ``pal_tm_qm.v``
+     - The head moves to the NEXT of read 0 also for a return on read 1.
+     - ``a_order0``
+     - 9
+   * - ``pal_cell_bitmap.v``
+     - The third free of a cycle is dropped.
+     - ``a_map``
+     - 6
+   * - ``pal_tm_buf.v``
+     - A cut does not release its last cell's reservation.
+     - ``a_reserved``
+     - 5
+   * - ``pal_tm_buf_walk.v``
+     - A walking slot keeps its cell after a return.
+     - ``a_walk_owned``
+     - 11
 
 The same properties run in simulation as concurrent assertions of the
 bound checkers. ``pal_tm_buf_chk`` follows each cell's owner from the
 buffer's own ports (free, reserved, written, being read, returning) and
-checks the reserved counts and the returned side fields.
+checks the reserved counts and the returned side fields. It allows a
+head to be read in the cycle of its own enqueue, because the buffer's
+testbench reads that early, a cycle before ``tq_ready`` could show the
+packet.
 ``pal_tm_qm_chk`` checks the order by the shape of each packet, its cell
 count and last-cell bytes, because the queue manager does not see the
 data.

@@ -70,8 +70,8 @@ module pal_tm_buf_fv (
   wire tb_alloc_valid;
   wire [CELL_W-1:0] tb_alloc_cell;
 
-  // Stage 2: a beat that asked admission names its bank, then takes the
-  // offered cell unless it is cut; a beat finding no cell is cut
+  // Stage 2: a beat that asked admission names its bank and takes the
+  // offered cell. It is cut when admission cuts it or no cell is offered.
   wire [QUEUE_W-1:0] queue_s2 = open ? open_queue : beat_queue;
   wire cell_t fill_s2 = open ? open_next : tail[queue_s2];
   wire beat_s2 = beat && !init;
@@ -493,6 +493,31 @@ module pal_tm_buf_fv (
   assert property (@(posedge clk) !checking
       || (!ret[0] || (slot_s2[0] ? tb_rd1_valid && tb_rd1_tag == TAG_W'(0) : tb_rd0_valid && tb_rd0_tag == TAG_W'(0)))
       && (!ret[1] || (slot_s2[1] ? tb_rd1_valid && tb_rd1_tag == TAG_W'(1) : tb_rd0_valid && tb_rd0_tag == TAG_W'(1))));
+`endif
+
+`ifdef COVER_REACH
+  // Events that the bounded depths must reach
+  logic reused = 1'b0;
+  logic [CELLS-1:0] freed_once = '0;
+  always @(posedge clk) begin
+    for (int f = 0; f < 3; f++) if (free_valid[f]) freed_once[free_cell[f]] <= 1'b1;
+    if (take_s2 && freed_once[tb_alloc_cell]) reused <= 1'b1;
+  end
+
+  c_walk_free :
+  cover property (@(posedge clk) checking && (free_valid[0] && free_walk[0] || free_valid[1] && free_walk[1]));
+
+  c_full :
+  cover property (@(posedge clk) checking && !tb_alloc_valid);
+
+  c_reuse :
+  cover property (@(posedge clk) checking && reused);
+
+  c_second_packet :
+  cover property (@(posedge clk) checking && out_count[0] == 2'd2);
+
+  c_both_slots :
+  cover property (@(posedge clk) checking && tb_rd0_valid && tb_rd1_valid);
 `endif
 
 endmodule
