@@ -318,15 +318,14 @@ buffer's own ports (free, reserved, written, being read, returning) and
 checks the reserved counts and the returned side fields. It allows a
 head to be read in the cycle of its own enqueue, because the buffer's
 testbench reads that early, a cycle before ``tq_ready`` could show the
-packet.
-``pal_tm_qm_chk`` checks the order by the shape of each packet, its cell
+packet. ``pal_tm_qm_chk`` checks the order by the shape of each packet, its cell
 count and last-cell bytes, because the queue manager does not see the
 data.
 
 Not proved:
 
-* Nothing beyond the stated depths. PDR was run on both tasks and had
-  closed neither after five minutes.
+* Any trace longer than the stated depths. PDR was run on both tasks and
+  had closed neither after five minutes.
 * The walker's FIFO depth, because the harness holds cuts while it could
   fill.
 * More than one open packet, more than one reader per queue, and the
