@@ -7,10 +7,10 @@ worked as a concrete case through the plan and then fixed in it. The
 buffer pipeline's protocol model found one more fault, which the ingress
 as built already avoids. The tables keep the failing case, its severity,
 the fix and the test or run that covers it. Unit tests run as ``make
-tmunit-NAME``, top-level tests as ``make tmtop-NAME`` and the buffer
-pipeline model as ``make tm-model``. No traffic manager test exists yet.
-Every test named below is planned, and each will join ``TM_TESTS`` or
-``TM_TOP_TESTS`` in ``tm.mk`` when it lands.
+tmunit-NAME`` and the buffer pipeline model as ``make tm-model``. The
+phases named in parentheses are described in the traffic manager's test
+plan. The block's top-level testbench is not in CI yet, so each finding is
+covered at the unit level.
 
 Plan review
 -----------
@@ -23,7 +23,7 @@ Plan review
      - Failing case
      - Severity
      - Fix
-     - Covered by (planned)
+     - Covered by
    * - 1
      - One-beat packets A and B of class 3 to port 5 on consecutive
        cycles. B reads the queue's tail in the cycle that A's enqueue
@@ -39,8 +39,10 @@ Plan review
        the port commits in the cycle after its last read returns, when the
        head has moved (in the scheduler). Both are in the buffer pipeline
        model.
-     - ``tmunit-in``, ``tmtop-b2b_one_beat``, ``tmtop-rechoose_on_return``,
-       ``tm-model``
+     - ``tmunit-in`` (back-to-back one-beat packets), ``tmunit-qm``
+       (back-to-back one-beat packets on one queue, a queue emptied and
+       refilled in one cycle), ``tmunit-sch`` (every packet sent whole
+       and in order), ``tm-model`` (findings B2 to B5)
    * - 2
      - Eight classes send 1,024-byte packets to every port, so every last
        beat takes the same allocator slot and all 64 tails land in bank
@@ -56,9 +58,10 @@ Plan review
        and start rule are sized from that. The case where only banks at
        the cap have free cells is stated as a limit of the no-gap rule
        (Buffer and port timing in the traffic manager interface).
-     - ``tmunit-buf_cap`` (run length against the bound, and the state
-       with only capped banks free), ``tmtop-bank_lineup`` (this pattern
-       with the no-gap assertion on every port)
+     - ``tmunit-buf`` (``cap_lineup`` and ``capped_only``: run length
+       against the bound, and the state with only capped banks free),
+       ``tmunit-sch`` (aligned tails with runs of 5 writes aimed at a
+       port's next cell, no-gap assertion on every port)
    * - 3
      - Class 0 with ALPHA 1/64 sends one 9,216-byte packet into an idle
        block. Its shared use reaches the threshold at cell 75, headroom
@@ -69,8 +72,8 @@ Plan review
      - high
      - Each lossless class's minimum holds one MAX_LEN packet (a register
        rule), and XOFF drops when the class's shared use is zero.
-     - ``tmunit-adm``, ``tmtop-jumbo_xoff_mid`` (ALPHA code 0, lossy
-       queues congested)
+     - ``tmunit-adm`` (a jumbo packet stopped by XOFF in its middle at
+       ALPHA code 0 with lossy queues congested)
    * - 4
      - Port 1 is paused for class 0 during a lossy flood on a shaped port.
        Class 0 crosses its threshold and fills its headroom. The flood
@@ -82,8 +85,8 @@ Plan review
      - XOFF stays up until headroom use is zero and shared use is
        XON_DELTA below the threshold, or zero. Freed cells return by count
        to headroom, then shared, then the minimum.
-     - ``tmunit-adm``, ``tmtop-xon_headroom`` (no overrun, headroom empty
-       before XON)
+     - ``tmunit-adm`` (XOFF held while a paused port keeps the headroom
+       full, then XON only with the headroom empty)
    * - 5
      - Class 2 is in the middle of a 10-beat packet when the block alone
        is reset. The source holds beat 5 through the reset, as AXI4-Stream
@@ -93,8 +96,8 @@ Plan review
      - Every class context leaves reset discarding through its next TLAST,
        counted in RESET_DROP. A reset in the middle of a frame truncates it
        at the MAC, so the MACs' transmit paths are reset with the block.
-     - ``tmtop-reset_mid_packet`` (every class mid-packet, and an access
-       in the first cycle after reset)
+     - ``tmunit-in`` (reset of every class mid-packet, with a beat held
+       through the reset and presented in the first cycle after it)
 
 Protocol model
 --------------
@@ -107,7 +110,7 @@ Protocol model
      - Failing case
      - Severity
      - Fix
-     - Covered by (planned)
+     - Covered by
    * - T1
      - A two-beat packet of class 0. In cycle 2 its first beat is in stage
        2, takes cell 3 and opens the context, while its second beat in
@@ -118,6 +121,5 @@ Protocol model
      - A beat in stage 1 takes its class's context as stage 2 writes it in
        the same cycle (the context forward in the traffic manager
        architecture).
-     - ``tmunit-in``, ``tmtop-tm_model_t1_stale_context`` (a two-beat
-       packet, then packets of one class on consecutive cycles),
+     - ``tmunit-in`` (interleaved and back-to-back beats of one class),
        ``tm-model``
