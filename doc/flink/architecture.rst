@@ -325,7 +325,10 @@ Link control
        at 0 in the next cycle, except that a flit already taken by the
        encoder still streams its beats and a flit in mid-delivery is
        completed. The units report what they held on ``ft_buffered``,
-       ``fr_unacked`` and ``fq_held`` in the cycle of the pulse.
+       ``fr_unacked`` and ``fq_held`` in the cycle of the pulse. Each
+       unit reads its own copy on its input ``fk_flush``
+       (``fk_flush_tx``, ``fk_flush_rpl``, ``fk_flush_enc`` and
+       ``fk_flush_rx`` at the outputs of link control).
    * - ``fk_linkup``
      - rx
      - 1
@@ -503,7 +506,8 @@ tables above and at the block's ports.
        ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``,
        ``fq_expected``, ``fq_deliver``, ``fq_held``, ``fq_ev_dup``
      - ``prdata``, ``pready``, ``pslverr``, ``irq``, ``phy_retrain_req``,
-       ``fk_state``, ``fk_active``, ``fk_flush``, ``fk_linkup``,
+       ``fk_state``, ``fk_active``, ``fk_flush_tx``, ``fk_flush_rpl``,
+       ``fk_flush_enc``, ``fk_flush_rx``, ``fk_linkup``,
        ``fk_retrain_start``, ``fk_send_init``, ``fk_send_init_ack``,
        ``fk_tag``, ``fk_echo``, ``fk_window``, ``fk_replay_timer``,
        ``fk_retrain_thresh``, ``fk_nak_retry``, ``fk_ack_bound``,
@@ -1007,6 +1011,13 @@ ACTIVE leaves the PHY by the fifth cycle in RETRAIN, and
 ``phy_retrain_req`` rises in the sixth. The retrain timer counts cycles in
 RETRAIN from zero and fails the link when it reaches RETRAIN_TIMEOUT.
 
+The flush is held in five registers that load the same next-state value
+in the same cycle: one for the register block and one for each unit that
+reads it. One register would drive over 400 pins, most of them in the
+receive sequencer, and its buffer tree put the lost-flit counters late.
+The copies carry the ``keep`` attribute, because synthesis joins equal
+registers otherwise.
+
 The counters are 17 registers of 32 bits, each with its own adder. The
 flush's lost counts are added in the cycle of ``fk_flush`` from
 ``fr_unacked`` plus ``ft_buffered`` and from ``fq_held``, and RETRAIN in
@@ -1016,6 +1027,7 @@ values of IRQ_STATUS and IRQ_ENABLE.
 The bound checker (``dv/flink/checkers/pal_fl_lnk_chk.sv``) asserts the
 APB ready rule, the legal state transitions, entry to ACTIVE only on an
 INIT_ACK echoing the own tag, a flush only on a re-init or a new peer
-session, the retrain handshake order and the request rules above. The
+session, flush copies equal to the flush in every cycle, the retrain
+handshake order and the request rules above. The
 unit test ``flunit-lnk`` drives the unit through its ports against a
 model of these rules and a peer model on a channel with delay.

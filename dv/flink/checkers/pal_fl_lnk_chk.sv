@@ -19,6 +19,7 @@ module pal_fl_lnk_chk (
     input logic [2:0] fk_state,
     input logic       fk_active,
     input logic       fk_flush,
+    input logic [3:0] fk_flush_copies,
     input logic       fk_linkup,
     input logic       fk_retrain_start,
     input logic       fk_send_init,
@@ -112,6 +113,10 @@ module pal_fl_lnk_chk (
       sw_reinit
   ))
   else $error("fl_lnk: FAILED left without a software re-init");
+
+  a_flush_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) fk_flush_copies == {4{fk_flush}})
+  else $error("fl_lnk: flush copies %b, flush %b", $sampled(fk_flush_copies), $sampled(fk_flush));
 
   a_flush_cause :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -220,6 +225,7 @@ bind pal_fl_lnk pal_fl_lnk_chk u_pal_fl_lnk_chk (
     .fk_state        (fk_state),
     .fk_active       (fk_active),
     .fk_flush        (fk_flush),
+    .fk_flush_copies ({fk_flush_tx, fk_flush_rpl, fk_flush_enc, fk_flush_rx}),
     .fk_linkup       (fk_linkup),
     .fk_retrain_start(fk_retrain_start),
     .fk_send_init    (fk_send_init),

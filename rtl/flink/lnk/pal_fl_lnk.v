@@ -48,7 +48,10 @@ module pal_fl_lnk (
     fq_ev_dup,
     fk_state,
     fk_active,
-    fk_flush,
+    fk_flush_tx,
+    fk_flush_rpl,
+    fk_flush_enc,
+    fk_flush_rx,
     fk_linkup,
     fk_retrain_start,
     fk_send_init,
@@ -132,7 +135,10 @@ module pal_fl_lnk (
   // Link state and flit requests
   output reg [PAL_FL_LK_W-1:0] fk_state;
   output reg fk_active;
-  output reg fk_flush;
+  output reg fk_flush_tx;
+  output reg fk_flush_rpl;
+  output reg fk_flush_enc;
+  output reg fk_flush_rx;
   output reg fk_linkup;
   output reg fk_retrain_start;
   output reg fk_send_init;
@@ -165,6 +171,9 @@ module pal_fl_lnk (
   localparam [DRAIN_W-1:0] DRAIN_LAST = 3'd1;
 
   localparam [PAL_FL_THRESH_W-1:0] COUNT_MAX = {PAL_FL_THRESH_W{1'b1}};
+
+  // Flush as the register block sees it
+  reg fk_flush;
 
   // Session tags
   reg [PAL_FL_TAG_W-1:0] own_tag;
@@ -399,6 +408,24 @@ module pal_fl_lnk (
       if (arm_repeat) repeat_left <= HOLD_RELOAD;
       else if (flush_now || enter_init) repeat_left <= {HOLD_W{1'b0}};
       else if (repeat_live) repeat_left <= repeat_left - 1'b1;
+    end
+  end
+
+  // Copy the flush for each unit. Every copy loads from flush_now, so all
+  // rise and fall with fk_flush. One register would drive over 400 pins, and
+  // the keep stops synthesis from joining the equal copies again.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fk_flush_tx  <= 1'b0;
+      fk_flush_rpl <= 1'b0;
+      fk_flush_enc <= 1'b0;
+      fk_flush_rx  <= 1'b0;
+    end else begin
+      fk_flush_tx  <= flush_now;
+      fk_flush_rpl <= flush_now;
+      fk_flush_enc <= flush_now;
+      fk_flush_rx  <= flush_now;
     end
   end
 

@@ -52,7 +52,10 @@ module pal_flink (
     // Link control
     wire [PAL_FL_LK_W-1:0] fk_state;
     wire fk_active;
-    wire fk_flush;
+    wire fk_flush_tx;
+    wire fk_flush_rpl;
+    wire fk_flush_enc;
+    wire fk_flush_rx;
     wire fk_linkup;
     wire fk_retrain_start;
     wire fk_send_init;
@@ -143,7 +146,7 @@ module pal_flink (
         .s_axis_tdata (s_axis_tdata),
         .s_axis_tlast (s_axis_tlast),
         .fk_active    (fk_active),
-        .fk_flush     (fk_flush),
+        .fk_flush     (fk_flush_tx),
         .fk_window    (fk_window),
         .fr_unacked   (fr_unacked),
         .fe_new_take  (fe_new_take),
@@ -162,7 +165,7 @@ module pal_flink (
         .clk               (clk),
         .rst_n             (rst_n),
         .fk_active         (fk_active),
-        .fk_flush          (fk_flush),
+        .fk_flush          (fk_flush_rpl),
         .fk_retrain_start  (fk_retrain_start),
         .fk_replay_timer   (fk_replay_timer),
         .fk_retrain_thresh (fk_retrain_thresh),
@@ -201,7 +204,7 @@ module pal_flink (
         .clk              (clk),
         .rst_n            (rst_n),
         .fk_active        (fk_active),
-        .fk_flush         (fk_flush),
+        .fk_flush         (fk_flush_enc),
         .fk_send_init     (fk_send_init),
         .fk_send_init_ack (fk_send_init_ack),
         .fk_tag           (fk_tag),
@@ -274,7 +277,7 @@ module pal_flink (
         .clk          (clk),
         .rst_n        (rst_n),
         .fk_active    (fk_active),
-        .fk_flush     (fk_flush),
+        .fk_flush     (fk_flush_rx),
         .fk_linkup    (fk_linkup),
         .fk_nak_retry (fk_nak_retry),
         .fd_rx_valid  (fd_rx_valid),
@@ -346,7 +349,10 @@ module pal_flink (
         .fq_ev_dup         (fq_ev_dup),
         .fk_state          (fk_state),
         .fk_active         (fk_active),
-        .fk_flush          (fk_flush),
+        .fk_flush_tx       (fk_flush_tx),
+        .fk_flush_rpl      (fk_flush_rpl),
+        .fk_flush_enc      (fk_flush_enc),
+        .fk_flush_rx       (fk_flush_rx),
         .fk_linkup         (fk_linkup),
         .fk_retrain_start  (fk_retrain_start),
         .fk_send_init      (fk_send_init),

@@ -93,6 +93,9 @@ module tb;
   wire [2:0] fk_state;
   wire fk_active;
   wire fk_flush;
+  wire fk_flush_rpl;
+  wire fk_flush_enc;
+  wire fk_flush_rx;
   wire fk_linkup;
   wire fk_retrain_start;
   wire fk_send_init;
@@ -157,7 +160,10 @@ module tb;
       .fq_held           (fq_held),
       .fk_state          (fk_state),
       .fk_active         (fk_active),
-      .fk_flush          (fk_flush),
+      .fk_flush_tx       (fk_flush),
+      .fk_flush_rpl      (fk_flush_rpl),
+      .fk_flush_enc      (fk_flush_enc),
+      .fk_flush_rx       (fk_flush_rx),
       .fk_linkup         (fk_linkup),
       .fk_retrain_start  (fk_retrain_start),
       .fk_send_init      (fk_send_init),
@@ -492,6 +498,8 @@ module tb;
       check(fk_state == 3'(m.state), $sformatf("state %0d, model %0d", fk_state, m.state));
       check(fk_active == (m.state == ACTIVE), "fk_active");
       check(fk_flush == m.flush, $sformatf("fk_flush %0b, model %0b", fk_flush, m.flush));
+      check({fk_flush_rpl, fk_flush_enc, fk_flush_rx} == {3{m.flush}}, $sformatf(
+            "flush copies %b, model %0b", {fk_flush_rpl, fk_flush_enc, fk_flush_rx}, m.flush));
       check(fk_linkup == m.linkup, $sformatf("fk_linkup %0b, model %0b", fk_linkup, m.linkup));
       check(fk_retrain_start == m.retrain_start, $sformatf(
             "fk_retrain_start %0b, model %0b", fk_retrain_start, m.retrain_start));
