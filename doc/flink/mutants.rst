@@ -88,3 +88,8 @@ again after the move, and so were the rows whose files changed with it,
 with the retrain go-back and with the encoder's link-fall rule
 (``scripts/mutants.py --block flink run --ids 1 2 3 4 5 9 10 11 12 13 14
 15 21 22 23 24 25 --jobs 2``, 17 of 17 killed).
+
+Link control's rows 11 to 15 were run again after the flush copies were
+added to it (``scripts/mutants.py --block flink run --units lnk --jobs
+2``), and all five were killed. No mutated line changed, and rows 12, 13
+and 15 point to the lines to which their text moved.

@@ -441,7 +441,7 @@ The reset check was seen to fail on a copy of the netlist in which the
 reset pin of the ``phy_retrain_req`` flop was tied high. Both blocks
 reported an unknown ``phy_retrain_req`` in all 780 checked cycles.
 
-Results on the netlist of the RTL in this tree (94,111 cells, 15,331
+Results on the netlist of the RTL in this tree (94,092 cells, 15,347
 registers, 14 macros), seed 1:
 
 .. list-table::
@@ -458,6 +458,10 @@ registers, 14 macros), seed 1:
        and ``reset_a``
      - PASS
      - ``make flink-gls-test FL_GLS_TEST=<name>``
+   * - Top-level test ``peer_reset_inits``, with flushes that count 64
+       flits in TX_LOST and 9 in RX_LOST at block A
+     - PASS
+     - ``make flink-gls-test FL_GLS_TEST=peer_reset_inits``
    * - Control outputs unknown in reset
      - None, from the first sampled cycle
      - ``make flink-gls-reset``
@@ -497,10 +501,13 @@ of its 80 measurements: a new flit leaves 1 or 3 cycles after link-up,
 and the go-back follows 4 cycles later, at 5 or 7. The first flit of the
 go-back is within 8 cycles in every retrain.
 
-``make flink-test`` passed every unit and top-level run, the top-level
-tests on seed 1 and ``random`` on seeds 1 to 4. The top-level tests also
-passed on seeds 2 to 5, and ``random`` on seeds 5 to 44. Every cover point
-was reached on seed 1. Run one at a time, the 34 top-level tests other
+On the RTL in this tree, ``make flink-test JOBS=2`` passed all 67 runs:
+every unit test on its seeds, the top-level tests on seed 1 and
+``random`` on seeds 1 to 4. It took 8 minutes of wall time beside a
+layout run, and the seed 1 runs reached all 42 cover points. The
+top-level tests also passed on seeds 2 to 5, and ``random`` on seeds 5 to
+44, on the RTL before link control's flush copies, and these seeds were
+not run again. Run one at a time, the 34 top-level tests other
 than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
