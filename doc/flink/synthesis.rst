@@ -150,10 +150,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - Die area
      - Utilization
    * - ``enc``
-     - 6,064
-     - 747.5
+     - 6,109
+     - 755.9
      - 0
-     - 2,725.5
+     - 2,764.9
      - 25%
    * - ``dec``
      - 55,053
@@ -162,10 +162,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - 18,445.4
      - 40%
    * - ``lnk``
-     - 5,000
-     - 643.0
+     - 5,003
+     - 643.9
      - 0
-     - 1,795.0
+     - 1,801.3
      - 40%
    * - ``tx``
      - 29,341
@@ -174,10 +174,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - 9,973.8
      - 40%
    * - ``rpl``
-     - 7,892
-     - 569.4
+     - 8,239
+     - 557.6
      - 4 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
-     - 31,458.3
+     - 31,456.6
      - 40%
    * - ``rx``
      - 22,794
@@ -202,11 +202,11 @@ the unit at that corner.
      - Equivalence
      - Result
    * - ``enc``
-     - 433.0
-     - 959.4
-     - 55.4
-     - 19.6
-     - 7,232 of 7,232
+     - 402.9
+     - 947.3
+     - 55.3
+     - 20.1
+     - 7,269 of 7,269
      - 0
      - Equal
      - PASS
@@ -220,11 +220,11 @@ the unit at that corner.
      - Equal
      - PASS
    * - ``lnk``
-     - 660.4
-     - 1,340.0
-     - 70.7
-     - 27.9
-     - 4,840 of 4,840
+     - 718.2
+     - 1,354.2
+     - 70.3
+     - 28.0
+     - 4,843 of 4,843
      - 0
      - Equal
      - PASS
@@ -238,11 +238,11 @@ the unit at that corner.
      - Equal
      - PASS
    * - ``rpl``
-     - 784.3
-     - 1,387.9
-     - 83.3
-     - 32.9
-     - 6,514 of 6,514
+     - 767.8
+     - 1,372.9
+     - 80.2
+     - 28.4
+     - 6,153 of 6,153
      - 0
      - Equal
      - PASS
@@ -257,13 +257,15 @@ the unit at that corner.
      - PASS
 
 No unit has an antenna violation. The equivalence proof starts both
-designs from a reset of two cycles and pairs no registers. Three runs
-gave the same figures and took 20 to 31 minutes of wall time on 4 cores of
-a shared machine, of which the decoder took 7 to 10.
+designs from a reset of two cycles and pairs no registers, so it also
+covers the flush copies of link control, which stay as five registers
+through layout. The run took 29 minutes of wall time on 4 cores of a
+shared machine, beside the test runs, and the decoder and the receive
+sequencer took about 7 minutes each.
 
 In every unit the worst setup path starts at an input port, because each
 unit alone sees a fifth of the period outside every port. In the encoder
-and the transmit interface it also ends at an output (``fk_ack_bound`` to
+and the transmit interface it also ends at an output (``fk_refresh`` to
 ``fe_nak_take``, and ``fk_window`` to ``s_axis_tready``). In the whole
 block the first of these runs from a register of the link controller
 through the encoder to the NAK queue of the receive sequencer. The unit
