@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 20.0
+     - 281.0
    * - Worst path slack before buffering
-     - 72.1
+     - 150.1
    * - Total negative slack before buffering
      - 0
    * - Cells
-     - 94,168
+     - 94,092
    * - Registers
-     - 15,343
+     - 15,347
    * - Cell area
-     - 47,324.6
+     - 47,326.3
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,32 +51,40 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 83.3
+     - 315.7
    * - ``u_enc``
-     - 930.3
+     - 1,022.1
    * - ``u_lnk``
-     - 209.1
+     - 365.7
    * - ``u_rpl``
-     - 232.0
+     - 237.8
    * - ``u_rx``
-     - 72.1
+     - 150.1
    * - ``u_tx``
-     - 127.1
+     - 422.9
 
-On the layout estimate the worst paths start at the flush register of
-link control and run through its buffer tree, which reaches over 200
-pins, into the lost-flit counters of the register block. Before buffering
-the worst paths run from the encoder's idle count through the boundary
-choice into the NAK queue entries of the receive sequencer
-(``u_rx.u_nakq.q_end``). The RTL before the retrain go-back and link-fall
-changes gave 363 ps on the layout estimate and 80.9 ps before buffering
-with the same command, and its flush register drove 14 pins before the
-tree against 32 here. Runs on the intermediate RTL of those changes gave
-214 ps and 88 ps on the layout estimate, each time on a path from the
-flush register, so that figure moves by a few hundred ps with how the
-flush net is buffered. Before the hole
-timer's run search and the missing runs were registered ahead of the NAK
-queue, the path from E missed by 248 ps before buffering, and the replay
+On the layout estimate the worst paths run from the beat count of the
+transmit interface's input stage (``u_tx.u_ctl.in_beat_q``) through the
+write enables of its two-flit buffer (``u_tx.u_buf``), each of which
+drives about 100 pins. Before buffering the worst paths run from the
+receive sequencer's E (``u_rx.expected``) into the entries of its NAK
+queue (``u_rx.u_nakq.q_live`` and ``q_first``). No path from a flush
+register is among the four worst of the estimate or the ten worst before
+buffering.
+
+Link control holds the flush in five equal registers, one for its
+register block and one for each unit that reads it (Link control in the
+flit link architecture). The largest of these nets is the receive
+sequencer's, with 320 pins behind its buffers. With a single flush
+register the one net reached 437 pins, and the paths from it into the
+lost-flit counters of the register block left 20.0 ps on the layout
+estimate with the same command. The worst path of that build before
+buffering, 72.1 ps, ran from the encoder's idle count through the
+boundary choice into the NAK queue. The RTL before the retrain go-back
+and link-fall changes, which also had a single flush register, gave
+363 ps on the layout estimate and 80.9 ps before buffering. Before the hole timer's run
+search and the missing runs were registered ahead of the NAK queue, the
+path from E missed by 248 ps before buffering, and the replay
 controller's presented flit missed by 168 ps (Receive sequencer and Replay
 controller in the flit link architecture).
 
@@ -99,8 +107,9 @@ stops it unless you add ``-k``.
 ``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
 flow, and it defaults to every core of the machine.
 
-The whole flit link has 94,111 cells, past the 40,000 at which the
-requirements allow a smaller layout, so it is laid out unit by unit, with
+The whole flit link has 94,092 cells after ``make flink-synth``, past
+the 40,000 at which the requirements allow a smaller layout, so it is
+laid out unit by unit, with
 the bridge's layout configuration (``syn/config.mk``) and constraints
 (``syn/pal_bridge.sdc``). The decoder alone has 48,128 cells after
 synthesis, and it is laid out whole at full size. A unit's layout is in
@@ -141,10 +150,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - Die area
      - Utilization
    * - ``enc``
-     - 6,064
-     - 747.5
+     - 6,109
+     - 755.9
      - 0
-     - 2,725.5
+     - 2,764.9
      - 25%
    * - ``dec``
      - 55,053
@@ -153,10 +162,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - 18,445.4
      - 40%
    * - ``lnk``
-     - 5,000
-     - 643.0
+     - 5,003
+     - 643.9
      - 0
-     - 1,795.0
+     - 1,801.3
      - 40%
    * - ``tx``
      - 29,341
@@ -165,10 +174,10 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - 9,973.8
      - 40%
    * - ``rpl``
-     - 7,892
-     - 569.4
+     - 8,239
+     - 557.6
      - 4 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
-     - 31,458.3
+     - 31,456.6
      - 40%
    * - ``rx``
      - 22,794
@@ -193,11 +202,11 @@ the unit at that corner.
      - Equivalence
      - Result
    * - ``enc``
-     - 433.0
-     - 959.4
-     - 55.4
-     - 19.6
-     - 7,232 of 7,232
+     - 402.9
+     - 947.3
+     - 55.3
+     - 20.1
+     - 7,269 of 7,269
      - 0
      - Equal
      - PASS
@@ -211,11 +220,11 @@ the unit at that corner.
      - Equal
      - PASS
    * - ``lnk``
-     - 660.4
-     - 1,340.0
-     - 70.7
-     - 27.9
-     - 4,840 of 4,840
+     - 718.2
+     - 1,354.2
+     - 70.3
+     - 28.0
+     - 4,843 of 4,843
      - 0
      - Equal
      - PASS
@@ -229,11 +238,11 @@ the unit at that corner.
      - Equal
      - PASS
    * - ``rpl``
-     - 784.3
-     - 1,387.9
-     - 83.3
-     - 32.9
-     - 6,514 of 6,514
+     - 767.8
+     - 1,372.9
+     - 80.2
+     - 28.4
+     - 6,153 of 6,153
      - 0
      - Equal
      - PASS
@@ -248,13 +257,15 @@ the unit at that corner.
      - PASS
 
 No unit has an antenna violation. The equivalence proof starts both
-designs from a reset of two cycles and pairs no registers. Three runs
-gave the same figures and took 20 to 31 minutes of wall time on 4 cores of
-a shared machine, of which the decoder took 7 to 10.
+designs from a reset of two cycles and pairs no registers, so it also
+covers the flush copies of link control, which stay as five registers
+through layout. The run took 29 minutes of wall time on 4 cores of a
+shared machine, beside the test runs, and the decoder and the receive
+sequencer took about 7 minutes each.
 
 In every unit the worst setup path starts at an input port, because each
 unit alone sees a fifth of the period outside every port. In the encoder
-and the transmit interface it also ends at an output (``fk_ack_bound`` to
+and the transmit interface it also ends at an output (``fk_refresh`` to
 ``fe_nak_take``, and ``fk_window`` to ``s_axis_tready``). In the whole
 block the first of these runs from a register of the link controller
 through the encoder to the NAK queue of the receive sequencer. The unit
