@@ -219,14 +219,14 @@ module pal_tm_sch_port (
     else if (more) next_cell <= ret_next;
   end
 
-  // Charge bytes read, refill, and clear a positive deficit of an empty class at a commit
+  // Charge bytes read, refill, and clear the deficit of a class with no complete packet
   generate
     for (c = 0; c < CLASSES; c = c + 1) begin : g_deficit
       wire signed [DEFICIT_W-1:0] base;
       wire signed [DEFICIT_W-1:0] add;
       wire signed [DEFICIT_W-1:0] sub;
 
-      assign base = (commit && !held[c] && positive[c]) ? DEFICIT_ZERO : deficit[c];
+      assign base = held[c] ? deficit[c] : DEFICIT_ZERO;
       assign add = (refill && dwrr_cand[c]) ? $signed(
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum[c*QUANTUM_W+:QUANTUM_W]}
       ) : DEFICIT_ZERO;
