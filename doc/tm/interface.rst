@@ -413,8 +413,9 @@ pointer to the class being served.
    either is the choice made again in the next cycle, so a QUANTUM far
    below the packet sizes can delay a choice by several cycles.
 
-A class whose queue holds no complete packet at a choice has its deficit
-cleared to zero if it was above zero. A packet's length is known only as
+A class whose queue holds no complete packet has its deficit cleared to
+zero, whatever its sign, so a class that has emptied starts afresh and an
+idle block chooses a packet without waiting on refills. A packet's length is known only as
 its cells are read, so deficits and tokens are charged by the bytes read:
 64 bytes for every cell but a last, and the last cell's byte count. The
 charge is made in the cycle the cell's read returns. A queue can start a
