@@ -27,7 +27,7 @@ TM_SEEDS_qm ?= 1 2 3
 TM_KNOWN_FAIL :=
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
-TM_TOP_TESTS :=
+TM_TOP_TESTS := smoke latency
 
 # Units whose share of the mutant table has joined CI
 TM_MUTANT_UNITS :=
