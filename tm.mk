@@ -19,6 +19,7 @@ TM_TOP := pal_tm
 TM_TESTS := buf qm
 TM_SEEDS_buf ?= 1 2 3
 TM_SEEDS_qm ?= 1 2 3
+TM_SEEDS_random ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known
 # issues. A run of one of them counts as a known failure, which does not
@@ -27,7 +28,8 @@ TM_SEEDS_qm ?= 1 2 3
 TM_KNOWN_FAIL :=
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
-TM_TOP_TESTS := smoke latency
+TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \
+  reset_mid back_to_back xoff_ignored abort oversize keep_fault random
 
 # Units whose share of the mutant table has joined CI
 TM_MUTANT_UNITS :=

@@ -19,6 +19,10 @@ class tm_env;
   longint port_busy[8];
   longint port_work[8];
   bit measure_ports;
+  int work_delay = 11;
+  longint last_port_beat;
+  bit [31:0] first_read;
+  bit first_read_err;
 
   function new(virtual pal_tm_if vif);
     this.vif = vif;
@@ -107,6 +111,7 @@ class tm_env;
       valid = vif.m_tvalid[p] === 1'b1;
       ready = vif.m_tready[p] === 1'b1;
       took  = valid && ready && !in_reset;
+      if (took) last_port_beat = cycle;
       if (!in_reset) begin
         for (int c = 0; c < 8; c++) begin
           sb.pause_edge(8 * p + c, vif.pause[8*p+c] === 1'b1, cycle);
@@ -122,13 +127,15 @@ class tm_env;
     end
   endfunction
 
-  // A port with a complete packet in one of its queues or one in progress
+  // A port with a packet in progress, or one in its queues that the latency
+  // rule could have started by now. A packet counts from 11 cycles after its
+  // last ingress beat, because an idle port cannot present it earlier.
   function bit port_has_work(int p);
     if (sb.port_started[p]) return 1;
     for (int c = 0; c < 8; c++)
       for (int i = 0; i < sb.expect_q[8*p+c].size(); i++)
         if (sb.expect_q[8*p+c][i].fate == FATE_TAKE && sb.expect_q[8*p+c][i].last_cycle >= 0 &&
-            sb.expect_q[8*p+c][i].last_cycle < cycle)
+            sb.expect_q[8*p+c][i].last_cycle + work_delay <= cycle)
           return 1;
     return 0;
   endfunction
@@ -142,14 +149,24 @@ class tm_env;
   endfunction
 
   // Hold the block in reset between clock edges
-  task reset_block(int n);
+  task reset_block(int n, bit first_access = 0, bit [11:0] addr = 0);
     @(negedge vif.clk);
     vif.rst_n = 1'b0;
     sb.block_reset();
     src.reset();
-    cycles(n);
+    cycles(n - 1);
+
+    // Start a read whose setup cycle ends at the first edge out of reset
+    if (first_access) begin
+      apb.release_next = 1;
+      fork
+        apb.transfer(0, addr, 0, first_read, first_read_err);
+      join_none
+    end
+    cycles(1);
     #0.3 vif.rst_n = 1'b1;
     @(negedge vif.clk);
+    if (first_access) while (apb.busy) cycles(1);
   endtask
 
   // Program every register of the configuration
@@ -196,8 +213,13 @@ class tm_env;
   // Run until every packet owed has left, or fail
   task drain(int max_cycles);
     int n;
+    int quiet_cycles;
+
+    // A packet that admission may have dropped is not owed, so wait for the ports to go quiet too
+    quiet_cycles = sb.lossless_cut_allowed != 0 ? 2000 : 300;
     n = 0;
-    while ((!src.idle() || sb.owed() > 0 || busy_ports()) && n < max_cycles) begin
+    while ((!src.idle() || sb.owed() > 0 || busy_ports() ||
+            cycle < last_port_beat + quiet_cycles) && n < max_cycles) begin
       cycles(16);
       n += 16;
     end
@@ -211,6 +233,24 @@ class tm_env;
     return 0;
   endfunction
 
+  // Interrupt status and pin against the cuts of the run
+  task check_irq();
+    bit [31:0] v;
+    bit [2:0] want;
+    want[PAL_TM_IRQ_OVERRUN_BIT] = sb.cut_exp[PAL_TM_CNT_OVERRUN] > 0 || sb.lossless_cut_allowed != 0;
+    want[PAL_TM_IRQ_KEEP_FAULT_BIT] = sb.cut_exp[PAL_TM_CNT_KEEP_FAULT] > 0;
+    want[PAL_TM_IRQ_OVERSIZE_BIT] = sb.cut_exp[PAL_TM_CNT_OVERSIZE] > 0;
+    apb.read(PAL_TM_REG_IRQ_STATUS, v);
+    sb.check(v[2:0] == want, "irq", $sformatf("IRQ_STATUS is %03b, expected %03b", v[2:0], want));
+    sb.check(vif.irq === |(v[2:0] & cfg.irq_enable), "irq", $sformatf(
+             "irq is %b with IRQ_STATUS %03b and IRQ_ENABLE %03b", vif.irq, v[2:0], cfg.irq_enable));
+    apb.write(PAL_TM_REG_IRQ_STATUS, 32'h7);
+    cycles(2);
+    apb.read(PAL_TM_REG_IRQ_STATUS, v);
+    sb.check(v[2:0] == 0 && vif.irq === 1'b0, "irq", $sformatf(
+             "IRQ_STATUS is %03b and irq %b after a write of ones", v[2:0], vif.irq));
+  endtask
+
   // Counters and pool over APB against the model
   task check_counters(bit expect_empty);
     bit [31:0] v;
@@ -221,16 +261,31 @@ class tm_env;
       pkts += sb.sent_pkts[p];
       bytes += sb.sent_bytes[p];
     end
+    progress($sformatf("lossy first beats: %0d had to be taken, %0d dropped, %0d in the window where either is allowed",
+                       sb.answers_take, sb.answers_drop, sb.answers_either));
     progress($sformatf("scoreboard: %0d packets and %0d bytes sent and matched, %0d errors", pkts,
                        bytes, sb.errors));
     for (int c = 0; c < 8; c++) begin
       bit [31:0] t, d;
       apb.read(PAL_TM_REG_TAKEN + 4 * c, t);
       apb.read(PAL_TM_REG_DROPPED + 4 * c, d);
+      if (sb.lossless_cut_allowed != 0 && cfg.lossless[c]) begin
+        // A first beat cut as an overrun is neither taken nor dropped
+        sb.check(t <= sb.taken_hi[c] && t + sb.lossless_missing >= sb.taken_lo[c] &&
+                 t + d <= sb.answered[c] && t + d + sb.lossless_missing >= sb.answered[c],
+                 "counter", $sformatf(
+                 "TAKEN[%0d] %0d and DROPPED %0d do not fit %0d answered with %0d overruns", c, t,
+                 d, sb.answered[c], sb.lossless_missing));
+        progress($sformatf("class %0d: %0d answered, TAKEN %0d, DROPPED %0d, %0d sent", c,
+                           sb.answered[c], t, d, sb.sent_class[c]));
+        continue;
+      end
       sb.check(t >= sb.taken_lo[c] && t <= sb.taken_hi[c], "counter", $sformatf(
                "TAKEN[%0d] is %0d, expected %0d to %0d", c, t, sb.taken_lo[c], sb.taken_hi[c]));
       sb.check(d >= sb.dropped_lo[c] && d <= sb.dropped_hi[c], "counter", $sformatf(
                "DROPPED[%0d] is %0d, expected %0d to %0d", c, d, sb.dropped_lo[c], sb.dropped_hi[c]));
+      progress($sformatf("class %0d: %0d answered, TAKEN %0d, DROPPED %0d, %0d sent", c,
+                         sb.answered[c], t, d, sb.sent_class[c]));
       sb.check(t + d == sb.answered[c], "counter", $sformatf(
                "TAKEN[%0d] + DROPPED[%0d] is %0d, first beats answered %0d", c, c, t + d, sb.answered[c]));
     end
@@ -247,14 +302,29 @@ class tm_env;
       apb.read(PAL_TM_REG_CUTS + 4 * i, v);
       if (i == PAL_TM_CNT_OVERRUN && sb.lossless_cut_allowed < 0) begin
         sb.check(v > 0, "counter", "OVERRUN is zero with a source that ignored XOFF");
-        sb.lossless_cut_allowed = v;
+        sb.check(v == sb.lossless_missing, "counter", $sformatf(
+                 "OVERRUN is %0d, but %0d lossless packets were taken and never sent", v,
+                 sb.lossless_missing));
+        progress($sformatf("OVERRUN %0d, lossless packets taken and not sent %0d", v,
+                           sb.lossless_missing));
       end
       else
         sb.check(v == sb.cut_exp[i], "counter", $sformatf("%s is %0d, expected %0d", names[i], v,
                                                           sb.cut_exp[i]));
     end
     if (expect_empty) begin
+      int waited;
+
+      // Give the discard walker time to return cut cells
+      waited = 0;
       apb.read(PAL_TM_REG_POOL, v);
+      while ((v[12:0] != 4032 || v[28:16] != 0) && waited < 5000) begin
+        cycles(100);
+        waited += 100;
+        apb.read(PAL_TM_REG_POOL, v);
+      end
+      progress($sformatf("POOL FREE %0d SHARED_USED %0d, %0d cycles after the drain", v[12:0],
+                         v[28:16], waited));
       sb.check(v[12:0] == 4032 && v[28:16] == 0, "pool", $sformatf(
                "POOL is FREE %0d SHARED_USED %0d after the drain, expected 4032 and 0", v[12:0], v[28:16]));
       for (int c = 0; c < 8; c++) begin

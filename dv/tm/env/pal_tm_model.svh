@@ -31,8 +31,11 @@ class tm_model;
   longint sent_pkts[8];
   longint sent_bytes[8];
   longint sent_class[8];
+  longint sent_qbytes[64];
+  longint lossless_missing;
   longint dropped_seen[8];
   int age_slack = 6;
+  longint answers_take, answers_drop, answers_either;
 
   // Port state
   tm_pkt port_pkt[8];
@@ -76,10 +79,24 @@ class tm_model;
   // Cells charged to a unit, as a range
   function void use_range(int u, output int lo, output int hi);
     int slack;
-    slack = u < 8 ? 40 : 5;
+    slack = 5 * ports_of(u);
     lo = charged[u] - freed[u] - slack - cut_held[u];
     if (lo < 0) lo = 0;
     hi = charged[u] + charged_either[u] - freed[u];
+  endfunction
+
+  // Ports that may hold read cells of a unit: each holds at most 4, and one more may return before the answer
+  function int ports_of(int u);
+    int n;
+    n = 0;
+    for (int p = 0; p < 8; p++) begin
+      bit any;
+      any = port_pkt[p] != null && unit_of(port_pkt[p]) == u;
+      if (u < 8) any |= expect_q[8*p+u].size() > 0;
+      else any |= (u - 8) / 8 == p && expect_q[u-8].size() > 0;
+      if (any) n++;
+    end
+    return n;
   endfunction
 
   // Threshold of a class from a shared-use range
@@ -118,8 +135,15 @@ class tm_model;
     threshold_range(p.cls, t_lo, t_hi);
     may_take = lo < cfg.min_cells[p.cls] + t_hi;
     may_drop = hi >= cfg.min_cells[p.cls] + t_lo;
-    if (may_take && may_drop) return FATE_EITHER;
-    if (may_take) return FATE_TAKE;
+    if (may_take && may_drop) begin
+      answers_either++;
+      return FATE_EITHER;
+    end
+    if (may_take) begin
+      answers_take++;
+      return FATE_TAKE;
+    end
+    answers_drop++;
     return FATE_DISCARD;
   endfunction
 
@@ -271,12 +295,19 @@ class tm_model;
         if (p.words() == 1) for (int k = 0; k < 8; k++) mask[8*k+:8] = {8{keep[k]}};
         if (p.fate == FATE_TAKE || p.fate == FATE_EITHER) begin
           if ((p.word(0) & mask) == (w & mask) && p.last_cycle >= 0) begin
-            // Packets skipped ahead of it were dropped
+            // Packets skipped ahead of it were dropped, or cut as overruns
             for (int k = 0; k < i; k++) begin
-              dropped_seen[c]++;
-              expect_q[q][0].fate = FATE_DISCARD;
-              charged_either[8+q] -= expect_q[q][0].cells;
-              void'(expect_q[q].pop_front());
+              tm_pkt s;
+              s = expect_q[q].pop_front();
+              if (s.fate == FATE_EITHER) begin
+                dropped_seen[c]++;
+                charged_either[unit_of(s)] -= s.cells;
+              end
+              else begin
+                lossless_missing++;
+                charged[unit_of(s)] -= s.cells;
+              end
+              s.fate = FATE_DISCARD;
             end
             if (p.fate == FATE_EITHER) begin
               p.fate = FATE_TAKE;
@@ -285,7 +316,7 @@ class tm_model;
             end
             return p;
           end
-          if (p.fate == FATE_TAKE) break;
+          if (p.fate == FATE_TAKE && !(p.lossless && lossless_cut_allowed != 0)) break;
         end
       end
     end
@@ -370,6 +401,7 @@ class tm_model;
             "%s word %0d on port %0d has TLAST %0b", p.describe(), k, port, last));
       check(p.port == port, "port", $sformatf("%s sent on port %0d", p.describe(), port));
       if (k % 8 == 0) freed[unit_of(p)]++;
+      sent_qbytes[p.queue] += $countones(keep);
     end
     port_word[port]++;
     if (last) begin
@@ -405,7 +437,10 @@ class tm_model;
   function int owed();
     int n;
     n = 0;
-    for (int q = 0; q < 64; q++) for (int i = 0; i < expect_q[q].size(); i++) if (expect_q[q][i].fate == FATE_TAKE) n++;
+    for (int q = 0; q < 64; q++)
+      for (int i = 0; i < expect_q[q].size(); i++)
+        if (expect_q[q][i].fate == FATE_TAKE && !(expect_q[q][i].lossless && lossless_cut_allowed != 0))
+          n++;
     return n;
   endfunction
 
@@ -428,8 +463,8 @@ class tm_model;
         tm_pkt p;
         p = expect_q[q][i];
         if (p.fate == FATE_TAKE) begin
-          if (p.lossless && lossless_cut_allowed > 0) begin
-            lossless_cut_allowed--;
+          if (p.lossless && lossless_cut_allowed != 0) begin
+            lossless_missing++;
             continue;
           end
           fail("lost", $sformatf("%s was taken and never sent", p.describe()));

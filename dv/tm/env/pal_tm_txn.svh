@@ -49,7 +49,7 @@ class tm_pkt;
 
   constraint c_len {
     len >= 1;
-    len <= max_len;
+    kind != PKT_OVERSIZE -> len <= max_len;
     mix == SIZE_MIXED -> len dist {[60 : 128] :/ 40, [129 : 1518] :/ 40, [1519 : 9216] :/ 20};
     mix == SIZE_SMALL -> len inside {[60 : 256]};
     mix == SIZE_JUMBO -> len inside {[4096 : 9216]};

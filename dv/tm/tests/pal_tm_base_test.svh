@@ -39,6 +39,7 @@ class tm_test;
     env.sb.final_owed();
     env.progress("reading the counters");
     env.check_counters(expect_empty);
+    env.check_irq();
     env.cov.report(name);
   endtask
 

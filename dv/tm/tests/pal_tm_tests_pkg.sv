@@ -8,6 +8,8 @@ package pal_tm_tests_pkg;
 
   `include "pal_tm_base_test.svh"
   `include "pal_tm_target_tests.svh"
+  `include "pal_tm_sched_tests.svh"
+  `include "pal_tm_corner_tests.svh"
 
   function automatic tm_test tm_make_test(string name, tm_env env);
     case (name)
@@ -29,6 +31,50 @@ package pal_tm_tests_pkg;
       end
       "incast": begin
         tm_test_incast t = new(env, name);
+        return t;
+      end
+      "dwrr": begin
+        tm_test_dwrr t = new(env, name);
+        return t;
+      end
+      "shaper": begin
+        tm_test_shaper t = new(env, name);
+        return t;
+      end
+      "pause": begin
+        tm_test_pause t = new(env, name);
+        return t;
+      end
+      "lossy_settle": begin
+        tm_test_lossy_settle t = new(env, name);
+        return t;
+      end
+      "reset_mid": begin
+        tm_test_reset_mid t = new(env, name);
+        return t;
+      end
+      "back_to_back": begin
+        tm_test_back_to_back t = new(env, name);
+        return t;
+      end
+      "xoff_ignored": begin
+        tm_test_xoff_ignored t = new(env, name);
+        return t;
+      end
+      "random": begin
+        tm_test_random t = new(env, name);
+        return t;
+      end
+      "abort": begin
+        tm_test_faults t = new(env, name, PKT_ABORT);
+        return t;
+      end
+      "oversize": begin
+        tm_test_faults t = new(env, name, PKT_OVERSIZE);
+        return t;
+      end
+      "keep_fault": begin
+        tm_test_faults t = new(env, name, PKT_KEEP_FAULT);
         return t;
       end
       default: return null;
