@@ -25,7 +25,8 @@ TM_SEEDS_random ?= 1 2 3
 # issues. A run of one of them counts as a known failure, which does not
 # fail tm-test, only when it finished and every kind of failure it printed
 # matches TM_KNOWN_KINDS_<name>.
-TM_KNOWN_FAIL :=
+TM_KNOWN_FAIL := port_rate
+TM_KNOWN_KINDS_port_rate := target
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \

@@ -219,3 +219,218 @@ Known issues
 * The unit tests check the write-run bound in the buffer alone. The no-gap
   rule at the ports, which rests on it, needs the top-level test of the
   same pattern.
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/tm/top/tb.sv``) drives ``pal_tm`` at its own
+ports and judges it against a transaction-level reference model written
+from the interface specification (Traffic manager interface), never from
+the RTL. Every bound checker of ``dv/tm/checkers`` is compiled in. It is
+built like the flit link's testbench: plain classes in
+``dv/tm/env/pal_tm_env_pkg.sv``, one class per test in
+``dv/tm/tests/pal_tm_tests_pkg.sv``, and the test chosen by
+``+test=NAME``. ``make tmtop-NAME`` runs one test on its seeds, and ``make
+tm-test`` runs every test of ``TM_TOP_TESTS`` with the unit tests.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Role
+   * - ``tm_pkt``
+     - A packet: class, port, length, kind (good, abort, oversize, TKEEP
+       fault) and the beat at which a fault or abort falls, as rand fields
+       with constraints. Lengths are 1 to MAX_LEN, drawn from 60 to 9,216
+       bytes in the target tests. The payload is filled with ``$urandom``
+       after the draw, and bulk traffic skips the solver.
+   * - ``tm_cfg``
+     - Register settings as rand fields, constrained to the register rules
+       (lossless MIN of at least one MAX_LEN packet, HEADROOM of at least 9,
+       SHARED at the limit the rules leave).
+   * - ``tm_source``
+     - The ingress source. It interleaves the classes beat by beat (or
+       sends one packet at a time), stops a class within 5 beats of
+       sampling its XOFF high (or ignores XOFF), sends abort beats, oversize
+       packets and TKEEP faults, drives a random TDEST on later beats and a
+       random TUSER on beats without TLAST, and can hold its beat through a
+       reset.
+   * - ``tm_mac``
+     - One MAC model a port. TREADY is always high, low, random at a set
+       share, or paced at 25 Gb/s of the port's 25.6 Gb/s with 20 bytes of
+       preamble and gap after each frame.
+   * - ``tm_apb``
+     - APB master with setup and access phases. PSLVERR fails the test
+       unless the test asks for it. It can start an access whose setup cycle
+       ends at the first edge after reset.
+   * - ``tm_model``
+     - Reference model and scoreboard (below).
+   * - ``tm_cov``
+     - Covergroups of class, port, size and kind per packet, and of cuts,
+       drops, XOFF rises and pauses per class.
+
+Reference model and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows each class context: it discards the first packet of
+every class after a reset and counts it in RESET_DROP, answers each first
+beat by the admission rules, and applies the cuts of Cuts with their
+counters. A lossless packet is always taken. A lossy first beat is judged
+against a range of queue and pool use, because frees happen inside the
+block. A cell counts as freed once its first word is seen at a port, and
+up to 5 more cells a port may have been read and freed without being seen
+(4 in the port's FIFO and one read returning before the answer). Cells of
+cut packets may or may not have been freed by the discard walker. The
+threshold takes 6 cells of slack for its age. A lossy first beat must be
+taken where even the highest use allows it, must be dropped where even
+the lowest use refuses it, and may go either way in between. A packet
+that may go either way is settled when it or a later packet of its queue
+is seen at a port, and otherwise counts as dropped at the end.
+
+Every packet seen at a port is matched by its first word against the
+oldest packets of the port's eight queues and then checked word by word
+(data, TKEEP, TLAST and port). A packet that must be sent blocks its
+queue, so a packet that overtakes it, or one that matches no queue, fails
+the test. Other checks run on every cycle: ``s_axis_tready`` high out of
+reset from the second edge on, every output low in reset and at the
+first edge after it, XOFF low for lossy classes, TVALID never low inside
+a packet, a beat held by TREADY low unchanged, and no packet of a paused
+class started more than 32 cycles after its pause was sampled (plus each
+cycle with TREADY low). At the end the test drains the block, fails on any
+packet that was taken and not sent, and reads over APB TAKEN and DROPPED
+of every class, SENT_PKTS and SENT_BYTES of every port, the five cut
+counters and RESET_DROP, IRQ_STATUS with the ``irq`` pin and its clearing,
+and POOL and CLASS_USE, which must show an empty buffer (FREE 4,032) once
+the walker has finished.
+
+A test prints each phase and its figures, and ends with ``PASS`` or with
+the number of failed checks and their kinds. A cycle watchdog (400,000
+cycles) ends a hung test as a failure.
+
+Tests
+~~~~~
+
+Figures are from seed 1 (``random`` on seeds 1 to 3) in the simulator.
+Each test runs in under a minute there. The whole of ``make tm-test``,
+unit tests included, took about 1 minute 45 seconds on 2 jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Test
+     - What it does and checks
+     - Figure (target)
+   * - ``smoke``
+     - 300 packets of random class, port and size (60 to 9,216 bytes), all
+       ports ready, with the scoreboard and the counters.
+     - 300 packets sent and matched
+   * - ``latency``
+     - One packet at a time into an idle block, four each of 11 sizes from
+       60 to 9,216 bytes, on random classes and ports. Latency runs from
+       the edge of the last ingress beat to the first edge with TVALID high
+       at the port.
+     - worst 11 cycles, mean 11.00 (at most 12)
+   * - ``ingress_rate``
+     - 20,000 cycles with all eight classes interleaved beat by beat at
+       64 bytes, then 20,000 at 60 to 9,216 bytes. Counts the cycles with
+       ``s_axis_tready`` high.
+     - 100% of cycles in both phases, 19,999 beats taken in each (100%)
+   * - ``port_rate``
+     - At 64, 65 and mixed sizes: TREADY held low while the source fills
+       the buffer for 2,400 cycles, then all TREADY high for 20,000
+       cycles. A cycle counts when TREADY is high and the port is inside a
+       packet or holds one whose last ingress beat is at least 11 cycles
+       old. Prints the share of each port.
+     - worst port 100% at 64 bytes, 98.17% at 65 bytes (missed),
+       99.95% mixed (at least 99%)
+   * - ``incast``
+     - Every class to port 0 at the full ingress rate for 6,000 cycles,
+       MAX_LEN 2,048, SHARED 600. No lossless packet may be dropped or cut,
+       and CLASS_USE of each lossless class, polled over APB, must stay
+       within MIN + SHARED + HEADROOM with at most HEADROOM headroom cells.
+     - no lossless loss, 479 lossy drops
+   * - ``dwrr``
+     - All classes lossy (so XOFF never empties a queue), quanta 1,024 to
+       4,096 bytes, every class backlogged on port 0 at 60 to 1,518 bytes.
+       Share of port 0 bytes over 20,000 cycles against the quantum share.
+     - largest error 1.58 points (at most 2)
+   * - ``shaper``
+     - Queue 10 shaped to RATE 2,048 and port 2 to 4,096, both backlogged
+       with 60 to 256-byte packets. Bytes over 20,000 cycles after 4,000
+       cycles of backlog.
+     - queue 0.19%, port 0.10% off the set rate (at most 1%)
+   * - ``pause``
+     - 15,000 cycles of small packets to every port while pause bits
+       toggle at random. The scoreboard checks the 32-cycle bound at every
+       packet start.
+     - 487 pauses raised, no late start
+   * - ``lossy_settle``
+     - Class 6 floods queue 30 with port 3 stopped, at ALPHA codes 6, 5
+       and 7. CLASS_USE less MIN against ALPHA/(1+ALPHA) of SHARED.
+     - off by 95, 28 and 4 cells (at most 144, one MAX_LEN packet)
+   * - ``reset_mid``
+     - Twice: a reset while every class is inside a packet of 4 to 8 KB,
+       the source holding its beat through reset (presented at the first
+       edge), and an APB read of SHARED whose setup cycle ends at that
+       edge. Then 200 packets more.
+     - read returns 2,808, RESET_DROP 8
+   * - ``back_to_back``
+     - 3,000 one-beat packets back to back on queue 43, then 3,000 on
+       random queues.
+     - 6,000 packets sent and matched
+   * - ``xoff_ignored``
+     - 700 packets of class 0 to port 0, held by TREADY low, from a source
+       that ignores XOFF. Overruns must be cut, counted exactly once each
+       (OVERRUN equals the lossless packets never sent) and raise the
+       interrupt.
+     - 552 overruns
+   * - ``abort``, ``oversize``, ``keep_fault``
+     - 400 small packets, a third of them with an abort beat, past MAX_LEN
+       (1,518) or with a TKEEP fault, at any beat including the first.
+       Counters exact, IRQ_STATUS and ``irq`` as the causes.
+     - 89 aborts, 131 oversize, 126 TKEEP faults
+   * - ``random``
+     - A random legal configuration, random TREADY modes and source load,
+       6% faulty lossless packets, pause toggles and rewrites of QUANTUM,
+       PORT_RATE and SP under traffic, 15,000 cycles. Seeds 1 to 3.
+     - scoreboard and counters only
+
+Known issues and limits of the top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``port_rate`` misses its target at 65 bytes: backlogged ports leave
+  gaps of 1 to 6 cycles between packets once the read engine serves all
+  eight ports, 98.17% at worst against 99%. It is listed in
+  ``TM_KNOWN_FAIL`` with the failure kind ``target``.
+* The port-rate measure counts a queued packet from 11 cycles after its
+  last ingress beat, the specification's unloaded latency, because the
+  moment a queue holds a complete packet is not seen at the ports.
+  Counted from the last beat, an idle port's start-up alone gives about
+  76% at 65 bytes, where ingress carries only half the ports' rate.
+* ``dwrr`` uses 60 to 1,518-byte packets. With jumbo packets one packet
+  is 5.8% of the 160 KB a port sends in 20,000 cycles, so the 2% target
+  cannot be told apart from packet granularity. A run with 60 to 9,216
+  bytes gave 3.07 points.
+* Under sustained congestion most lossy first beats fall in the range
+  where either answer is allowed (1,540 of 1,803 in ``dwrr``, 500 of 520
+  in ``incast``), so the model checks those drops only loosely. Drops
+  are then checked by the counters (TAKEN + DROPPED equals the first beats
+  answered) and by queue order.
+* Lossy packets are never cut or given faults in the tests, because the
+  model cannot tell which lossy packets a LOSSY_CUT took. LOSSY_CUT is
+  checked to be zero in every test.
+* ``xoff_ignored`` checks that the number of lossless packets never sent
+  equals OVERRUN, not which packets were cut.
+* ``incast`` bounds lossless CLASS_USE by MIN + SHARED + HEADROOM, not by
+  the threshold of the moment, and does not bound lossy use.
+* The tests do not reach: a pause raised in the cycle its class is
+  chosen, as a directed case; every queue's tail lined up in one bank;
+  a jumbo lossless packet stopped by XOFF in its middle at the smallest
+  ALPHA; XON released with the headroom full; the shared pool empty in
+  the middle of a lossy packet; rewrites of MIN, ALPHA, SHARED or MAX_LEN
+  under traffic; and the Verilator coverage run.
