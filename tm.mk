@@ -33,7 +33,7 @@ TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lo
   reset_mid back_to_back xoff_ignored abort oversize keep_fault random
 
 # Units whose share of the mutant table has joined CI
-TM_MUTANT_UNITS :=
+TM_MUTANT_UNITS := buf qm
 
 # Fixed seeds, overridable per test as TM_SEEDS_<name>
 tm_seeds_of = $(or $(TM_SEEDS_$(1)),$(SEEDS))
