@@ -316,7 +316,7 @@ Tests
 
 Figures are from seed 1 (``random`` on seeds 1 to 3) in the simulator.
 Each test runs in under a minute there. The whole of ``make tm-test``,
-unit tests included, took about 1 minute 45 seconds on 2 jobs.
+unit tests included, took about 1 minute 30 seconds on 2 jobs.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +334,7 @@ unit tests included, took about 1 minute 45 seconds on 2 jobs.
        60 to 9,216 bytes, on random classes and ports. Latency runs from
        the edge of the last ingress beat to the first edge with TVALID high
        at the port.
-     - worst 11 cycles, mean 11.00 (at most 12)
+     - worst 12 cycles, mean 11.82 (at most 12)
    * - ``ingress_rate``
      - 20,000 cycles with all eight classes interleaved beat by beat at
        64 bytes, then 20,000 at 60 to 9,216 bytes. Counts the cycles with
@@ -346,24 +346,24 @@ unit tests included, took about 1 minute 45 seconds on 2 jobs.
        cycles. A cycle counts when TREADY is high and the port is inside a
        packet or holds one whose last ingress beat is at least 11 cycles
        old. Prints the share of each port.
-     - worst port 100% at 64 bytes, 98.17% at 65 bytes (missed),
-       99.95% mixed (at least 99%)
+     - worst port 100% at 64 bytes, 94.24% at 65 bytes (missed),
+       99.79% mixed (at least 99%)
    * - ``incast``
      - Every class to port 0 at the full ingress rate for 6,000 cycles,
        MAX_LEN 2,048, SHARED 600. No lossless packet may be dropped or cut,
        and CLASS_USE of each lossless class, polled over APB, must stay
        within MIN + SHARED + HEADROOM with at most HEADROOM headroom cells.
-     - no lossless loss, 479 lossy drops
+     - no lossless loss, lossy drops only
    * - ``dwrr``
      - All classes lossy (so XOFF never empties a queue), quanta 1,024 to
        4,096 bytes, every class backlogged on port 0 at 60 to 1,518 bytes.
        Share of port 0 bytes over 20,000 cycles against the quantum share.
-     - largest error 1.58 points (at most 2)
+     - largest error 1.10 points (at most 2)
    * - ``shaper``
      - Queue 10 shaped to RATE 2,048 and port 2 to 4,096, both backlogged
        with 60 to 256-byte packets. Bytes over 20,000 cycles after 4,000
        cycles of backlog.
-     - queue 0.19%, port 0.10% off the set rate (at most 1%)
+     - queue 0.01%, port 0.20% off the set rate (at most 1%)
    * - ``pause``
      - 15,000 cycles of small packets to every port while pause bits
        toggle at random. The scoreboard checks the 32-cycle bound at every
@@ -405,7 +405,7 @@ Known issues and limits of the top-level tests
 
 * ``port_rate`` misses its target at 65 bytes: backlogged ports leave
   gaps of 1 to 6 cycles between packets once the read engine serves all
-  eight ports, 98.17% at worst against 99%. It is listed in
+  eight ports, 94.24% at worst against 99%. It is listed in
   ``TM_KNOWN_FAIL`` with the failure kind ``target``.
 * The port-rate measure counts a queued packet from 11 cycles after its
   last ingress beat, the specification's unloaded latency, because the
@@ -417,7 +417,7 @@ Known issues and limits of the top-level tests
   cannot be told apart from packet granularity. A run with 60 to 9,216
   bytes gave 3.07 points.
 * Under sustained congestion most lossy first beats fall in the range
-  where either answer is allowed (1,540 of 1,803 in ``dwrr``, 500 of 520
+  where either answer is allowed (1,540 of 1,803 in ``dwrr``, 505 of 525
   in ``incast``), so the model checks those drops only loosely. Drops
   are then checked by the counters (TAKEN + DROPPED equals the first beats
   answered) and by queue order.
