@@ -30,7 +30,8 @@ TM_KNOWN_KINDS_port_rate := target
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \
-  reset_mid back_to_back xoff_ignored abort oversize keep_fault random
+  reset_mid back_to_back xoff_ignored abort oversize keep_fault random tails_one_bank \
+  jumbo_xoff xon_headroom
 
 # Units whose share of the mutant table has joined CI
 TM_MUTANT_UNITS := buf qm

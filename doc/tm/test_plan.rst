@@ -399,6 +399,27 @@ unit tests included, took about 1 minute 30 seconds on 2 jobs.
        6% faulty lossless packets, pause toggles and rewrites of QUANTUM,
        PORT_RATE and SP under traffic, 15,000 cycles. Seeds 1 to 3.
      - scoreboard and counters only
+   * - ``tails_one_bank``
+     - Plan review finding 2, three times: a jumbo packet for port 0, one
+       1,024-byte packet for each of the 64 queues sent whole, then 64
+       one-beat packets, one a queue, on consecutive cycles while port 0
+       is still inside its jumbo packet. The no-gap check runs on every
+       port. Whether the tails share a bank is not seen at the ports.
+     - no gap, 387 packets matched
+   * - ``jumbo_xoff``
+     - Plan review finding 3: lossy classes flood stopped port 1, class 0
+       (ALPHA code 0) fills its 144-cell minimum with complete packets on
+       stopped port 0, then sends a 9,216-byte packet. XOFF must stop it
+       inside the packet, and once port 0 runs the packet must finish and
+       be sent.
+     - stopped inside the packet, all 17 class 0 packets sent
+   * - ``xon_headroom``
+     - Plan review finding 4, three times: class 0 to port 1 with its pause
+       held, a lossy flood on port 2 shaped to RATE 1,024, then the flood
+       stops and port 2 drains unshaped, so the threshold rises while
+       class 0 holds headroom. OVERRUN must stay zero and no class 0
+       packet may be lost.
+     - XOFF rose once and stayed high, no overrun
 
 Known issues and limits of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,8 +450,9 @@ Known issues and limits of the top-level tests
 * ``incast`` bounds lossless CLASS_USE by MIN + SHARED + HEADROOM, not by
   the threshold of the moment, and does not bound lossy use.
 * The tests do not reach: a pause raised in the cycle its class is
-  chosen, as a directed case; every queue's tail lined up in one bank;
-  a jumbo lossless packet stopped by XOFF in its middle at the smallest
-  ALPHA; XON released with the headroom full; the shared pool empty in
-  the middle of a lossy packet; rewrites of MIN, ALPHA, SHARED or MAX_LEN
-  under traffic; and the Verilator coverage run.
+  chosen, as a directed case (``pause`` reaches it only at random); the
+  shared pool empty in the middle of a lossy packet; rewrites of MIN,
+  ALPHA, SHARED or MAX_LEN under traffic; and a coverage run under
+  Verilator, which ``make coverage`` does not yet know.
+* ``xon_headroom`` checks the outcome (no overrun, nothing lost), not the
+  cycle at which XOFF falls against the headroom count.

@@ -10,6 +10,7 @@ package pal_tm_tests_pkg;
   `include "pal_tm_target_tests.svh"
   `include "pal_tm_sched_tests.svh"
   `include "pal_tm_corner_tests.svh"
+  `include "pal_tm_review_tests.svh"
 
   function automatic tm_test tm_make_test(string name, tm_env env);
     case (name)
@@ -75,6 +76,18 @@ package pal_tm_tests_pkg;
       end
       "keep_fault": begin
         tm_test_faults t = new(env, name, PKT_KEEP_FAULT);
+        return t;
+      end
+      "tails_one_bank": begin
+        tm_test_tails_one_bank t = new(env, name);
+        return t;
+      end
+      "jumbo_xoff": begin
+        tm_test_jumbo_xoff t = new(env, name);
+        return t;
+      end
+      "xon_headroom": begin
+        tm_test_xon_headroom t = new(env, name);
         return t;
       end
       default: return null;
