@@ -7,10 +7,25 @@ class tm_test_smoke extends tm_test;
   endfunction
 
   virtual task body();
+    bit [31:0] v;
+    bit err;
     env.progress("sending 300 packets");
     repeat (300) env.src.push(draw(SIZE_MIXED));
     while (!env.src.idle()) env.cycles(64);
+
+    // Unmapped and misaligned addresses answer PSLVERR with zero data
+    foreach (bad_addr[i]) begin
+      env.apb.transfer(1, bad_addr[i], 32'hFFFF_FFFF, v, err);
+      env.sb.check(err, "apb", $sformatf("write of %03h gave no PSLVERR", bad_addr[i]));
+      env.apb.transfer(0, bad_addr[i], 0, v, err);
+      env.sb.check(err && v == 0, "apb", $sformatf("read of %03h gave %08h, PSLVERR %0b",
+                                                   bad_addr[i], v, err));
+    end
+    env.apb.read(PAL_TM_REG_SHARED, v);
+    env.sb.check(v == env.cfg.shared, "apb", $sformatf("SHARED reads %0d after the bad writes", v));
   endtask
+
+  bit [11:0] bad_addr[] = '{12'h002, 12'h011, 12'h044, 12'h1FC, 12'h298, 12'hFFC};
 endclass
 
 // Unloaded latency from the last ingress beat to the first port beat
