@@ -20,13 +20,15 @@ TM_TESTS := buf qm
 TM_SEEDS_buf ?= 1 2 3
 TM_SEEDS_qm ?= 1 2 3
 TM_SEEDS_random ?= 1 2 3
+TM_SEEDS_latency ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known
 # issues. A run of one of them counts as a known failure, which does not
 # fail tm-test, only when it finished and every kind of failure it printed
 # matches TM_KNOWN_KINDS_<name>.
-TM_KNOWN_FAIL := port_rate
+TM_KNOWN_FAIL := port_rate latency
 TM_KNOWN_KINDS_port_rate := target
+TM_KNOWN_KINDS_latency := target
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \

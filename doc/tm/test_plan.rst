@@ -314,7 +314,8 @@ cycles) ends a hung test as a failure.
 Tests
 ~~~~~
 
-Figures are from seed 1 (``random`` on seeds 1 to 3) in the simulator.
+Figures are from seed 1 (``random`` and ``latency`` on seeds 1 to 3) in
+the simulator.
 Each test runs in under a minute there. The whole of ``make tm-test``,
 unit tests included, took about 1 minute 30 seconds on 2 jobs.
 
@@ -334,7 +335,8 @@ unit tests included, took about 1 minute 30 seconds on 2 jobs.
        60 to 9,216 bytes, on random classes and ports. Latency runs from
        the edge of the last ingress beat to the first edge with TVALID high
        at the port.
-     - worst 12 cycles, mean 11.82 (at most 12)
+     - worst 12 cycles on seeds 1 and 2, 14 on seed 3 (at most 12,
+       missed)
    * - ``ingress_rate``
      - 20,000 cycles with all eight classes interleaved beat by beat at
        64 bytes, then 20,000 at 60 to 9,216 bytes. Counts the cycles with
@@ -428,6 +430,11 @@ Known issues and limits of the top-level tests
   gaps of 1 to 6 cycles between packets once the read engine serves all
   eight ports, 94.24% at worst against 99%. It is listed in
   ``TM_KNOWN_FAIL`` with the failure kind ``target``.
+* ``latency`` misses its target on seed 3 (14 cycles) and on seeds 4 to
+  6 in a probe (13 and 14). Each slow packet follows a long packet of the
+  same class on the same port, whose negative DWRR deficit takes extra
+  cycles of refill before the choice. It is listed in ``TM_KNOWN_FAIL``
+  with the failure kind ``target``, with seeds 1 to 3 in ``tm-test``.
 * The port-rate measure counts a queued packet from 11 cycles after its
   last ingress beat, the specification's unloaded latency, because the
   moment a queue holds a complete packet is not seen at the ports.

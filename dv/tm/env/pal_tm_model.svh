@@ -372,6 +372,9 @@ class tm_model;
           latency_count++;
           latency_sum += l;
           if (l > latency_worst) latency_worst = l;
+          if (l > 12)
+            $display("latency: %s took %0d cycles, last ingress beat at %0d, first port beat at %0d",
+                     p.describe(), l, p.last_cycle, now);
         end
         i = 8 * port + p.cls;
         if (pause_since[i] >= 0 && now > pause_since[i] + pause_late_bound + pause_low_ready[i])
