@@ -19,7 +19,7 @@ TM_TOP := pal_tm
 TM_TESTS := buf qm
 TM_SEEDS_buf ?= 1 2 3
 TM_SEEDS_qm ?= 1 2 3
-TM_SEEDS_random ?= 1 2 3
+TM_SEEDS_random ?= 1 2 3 4 5 6
 TM_SEEDS_latency ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known

@@ -314,8 +314,8 @@ cycles) ends a hung test as a failure.
 Tests
 ~~~~~
 
-Figures are from seed 1 (``random`` and ``latency`` on seeds 1 to 3) in
-the simulator.
+Figures are from seed 1 (``latency`` on seeds 1 to 3, ``random`` on 1
+to 6) in the simulator.
 Each test runs in under a minute there. The whole of ``make tm-test``,
 unit tests included, took about 1 minute 30 seconds on 2 jobs.
 
@@ -398,8 +398,9 @@ unit tests included, took about 1 minute 30 seconds on 2 jobs.
      - 89 aborts, 131 oversize, 126 TKEEP faults
    * - ``random``
      - A random legal configuration, random TREADY modes and source load,
-       6% faulty lossless packets, pause toggles and rewrites of QUANTUM,
-       PORT_RATE and SP under traffic, 15,000 cycles. Seeds 1 to 3.
+       6% packets with an abort, oversize or TKEEP fault in every class,
+       pause toggles and rewrites of QUANTUM, PORT_RATE and SP under
+       traffic, 15,000 cycles. Seeds 1 to 6.
      - scoreboard and counters only
    * - ``tails_one_bank``
      - Plan review finding 2, three times: a jumbo packet for port 0, one
@@ -449,9 +450,11 @@ Known issues and limits of the top-level tests
   in ``incast``), so the model checks those drops only loosely. Drops
   are then checked by the counters (TAKEN + DROPPED equals the first beats
   answered) and by queue order.
-* Lossy packets are never cut or given faults in the tests, because the
-  model cannot tell which lossy packets a LOSSY_CUT took. LOSSY_CUT is
-  checked to be zero in every test.
+* No test empties the shared pool in the middle of a lossy packet, because
+  the model cannot tell which lossy packets a LOSSY_CUT took. LOSSY_CUT is
+  checked to be zero in every test. A fault on a lossy packet whose
+  admission may have gone either way widens its cut counter's expected
+  range by one.
 * ``xoff_ignored`` checks that the number of lossless packets never sent
   equals OVERRUN, not which packets were cut.
 * ``incast`` bounds lossless CLASS_USE by MIN + SHARED + HEADROOM, not by

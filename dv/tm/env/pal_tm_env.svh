@@ -309,8 +309,9 @@ class tm_env;
                            sb.lossless_missing));
       end
       else
-        sb.check(v == sb.cut_exp[i], "counter", $sformatf("%s is %0d, expected %0d", names[i], v,
-                                                          sb.cut_exp[i]));
+        sb.check(v >= sb.cut_exp[i] && v <= sb.cut_exp[i] + sb.cut_either[i], "counter",
+                 $sformatf("%s is %0d, expected %0d to %0d", names[i], v, sb.cut_exp[i],
+                           sb.cut_exp[i] + sb.cut_either[i]));
     end
     if (expect_empty) begin
       int waited;

@@ -27,6 +27,7 @@ class tm_model;
   longint dropped_lo[8], dropped_hi[8];
   longint answered[8];
   longint cut_exp[PAL_TM_CUT_COUNTERS];
+  longint cut_either[PAL_TM_CUT_COUNTERS];
   longint lossless_cut_allowed;
   longint sent_pkts[8];
   longint sent_bytes[8];
@@ -228,13 +229,9 @@ class tm_model;
   function void cut(tm_pkt p, int b, int cause);
     int u;
     u = unit_of(p);
-    if (p.fate == FATE_EITHER) begin
-      // The cause counts only if admission took it
-      fail("model", $sformatf("%s cut while its admission is open; test must not do this",
-                              p.describe()));
-      return;
-    end
-    cut_exp[cause]++;
+    // The cause counts only if admission took the packet
+    if (p.fate == FATE_EITHER) cut_either[cause]++;
+    else cut_exp[cause]++;
     cov.sample_cut(cause);
     cut_held[u] += b;
     p.fate = FATE_DISCARD;
@@ -266,7 +263,10 @@ class tm_model;
       port_started[p] = 0;
       port_held[p] = 0;
     end
-    for (int i = 0; i < PAL_TM_CUT_COUNTERS; i++) cut_exp[i] = 0;
+    for (int i = 0; i < PAL_TM_CUT_COUNTERS; i++) begin
+      cut_exp[i] = 0;
+      cut_either[i] = 0;
+    end
     for (int c = 0; c < 8; c++) begin
       taken_lo[c] = 0;
       taken_hi[c] = 0;

@@ -128,7 +128,12 @@ class tm_test_random extends tm_test;
     env.progress("15000 cycles of random traffic");
     while (env.cycle < end_cycle) begin
       for (int c = 0; c < 8; c++)
-        while (env.src.pending[c].size() < 2) env.src.push(draw(SIZE_MIXED, env.cfg.lossless[c] ? 6 : 0));
+        while (env.src.pending[c].size() < 2) begin
+          tm_pkt p;
+          p = draw(SIZE_MIXED, 6);
+          p.cls = 3'(c);
+          env.src.push(p);
+        end
       case ($urandom % 16)
         0: begin
           int i;
