@@ -317,7 +317,7 @@ Tests
 Figures are from seed 1 (``latency`` on seeds 1 to 3, ``random`` on 1
 to 6) in the simulator.
 Each test runs in under a minute there. The whole of ``make tm-test``,
-unit tests included, took about 1 minute 30 seconds on 2 jobs.
+unit tests included, took 2 minutes 48 seconds on one job.
 
 .. list-table::
    :header-rows: 1
