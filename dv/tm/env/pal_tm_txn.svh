@@ -55,13 +55,16 @@ class tm_pkt;
     mix == SIZE_JUMBO -> len inside {[4096 : 9216]};
   }
 
-  constraint c_kind {
+  constraint c_kind_mix {
     kind dist {
       PKT_GOOD := 100 - bad_pct,
       PKT_ABORT := bad_pct / 3,
       PKT_OVERSIZE := bad_pct / 3,
       PKT_KEEP_FAULT := bad_pct - 2 * (bad_pct / 3)
     };
+  }
+
+  constraint c_kind {
     kind == PKT_OVERSIZE -> len > max_len;
     kind == PKT_OVERSIZE -> len <= max_len + 256;
     cut_beat >= 0;

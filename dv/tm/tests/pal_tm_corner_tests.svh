@@ -98,7 +98,9 @@ class tm_test_faults extends tm_test;
       if ($urandom % 3 == 0) begin
         p = new();
         p.max_len = env.cfg.max_len;
-        p.bad_pct = 100;
+        // Turn the kind mix off, because Verilator draws a dist choice
+        // before the inline constraints and then fails the draw
+        p.c_kind_mix.constraint_mode(0);
         if (!p.randomize() with {kind == local::kind; len <= 2 * 1518;}) $error("packet draw failed");
       end
       env.src.push(p);
