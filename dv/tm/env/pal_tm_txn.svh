@@ -47,12 +47,21 @@ class tm_pkt;
   int cells;
   int queue;
 
+  // Draw the size band first, so that Verilator's solver never picks a band above MAX_LEN
+  rand int size_band;
+
+  constraint c_band {size_band dist {0 := 40, 1 := 40, 2 := 20};}
+
   constraint c_len {
     len >= 1;
     kind != PKT_OVERSIZE -> len <= max_len;
-    mix == SIZE_MIXED -> len dist {[60 : 128] :/ 40, [129 : 1518] :/ 40, [1519 : 9216] :/ 20};
-    mix == SIZE_SMALL -> len inside {[60 : 256]};
-    mix == SIZE_JUMBO -> len inside {[4096 : 9216]};
+    if (kind != PKT_OVERSIZE) {
+      mix == SIZE_MIXED && size_band == 0 -> len inside {[60 : 128]};
+      mix == SIZE_MIXED && size_band == 1 -> len inside {[129 : 1518]};
+      mix == SIZE_MIXED && size_band == 2 -> len >= 1519;
+      mix == SIZE_SMALL -> len inside {[60 : 256]};
+      mix == SIZE_JUMBO -> len >= 4096;
+    }
   }
 
   constraint c_kind_mix {
@@ -133,7 +142,7 @@ class tm_cfg;
 
   constraint c_base {
     lossless == 8'h3F;
-    max_len inside {[1518 : 9216]};
+    max_len inside {[2048 : 9216]};
     sp == 0;
   }
 
