@@ -317,7 +317,7 @@ Tests
 Figures are from seed 1 (``latency`` on seeds 1 to 3, ``random`` on 1
 to 6) in the simulator.
 Each test runs in under a minute there. The whole of ``make tm-test``,
-unit tests included, took 2 minutes 48 seconds on one job.
+unit tests included, took 1 minute 38 seconds on one job.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +395,7 @@ unit tests included, took 2 minutes 48 seconds on one job.
      - 400 small packets, a third of them with an abort beat, past MAX_LEN
        (1,518) or with a TKEEP fault, at any beat including the first.
        Counters exact, IRQ_STATUS and ``irq`` as the causes.
-     - 89 aborts, 131 oversize, 126 TKEEP faults
+     - 98 aborts, 124 oversize, 131 TKEEP faults
    * - ``random``
      - A random legal configuration, random TREADY modes and source load,
        6% packets with an abort, oversize or TKEEP fault in every class,
