@@ -459,10 +459,16 @@ Known issues and limits of the top-level tests
   equals OVERRUN, not which packets were cut.
 * ``incast`` bounds lossless CLASS_USE by MIN + SHARED + HEADROOM, not by
   the threshold of the moment, and does not bound lossy use.
+* The testbench builds under Verilator 5.052 (``--binary --timing
+  --assert``) with every bound checker, and each of the 19 tests was run
+  there once on seed 1. All pass except the two known issues:
+  ``port_rate`` misses at 65 bytes, and ``latency`` draws other packets
+  there and measures 13 cycles for an 8,191-byte packet behind a long
+  packet of its class on its port. ``make coverage`` does not run the
+  top-level testbench yet.
 * The tests do not reach: a pause raised in the cycle its class is
   chosen, as a directed case (``pause`` reaches it only at random); the
   shared pool empty in the middle of a lossy packet; rewrites of MIN,
-  ALPHA, SHARED or MAX_LEN under traffic; and a coverage run under
-  Verilator, which ``make coverage`` does not yet know.
+  ALPHA, SHARED or MAX_LEN under traffic.
 * ``xon_headroom`` checks the outcome (no overrun, nothing lost), not the
   cycle at which XOFF falls against the headroom count.
