@@ -19,12 +19,16 @@ TM_TOP := pal_tm
 TM_TESTS := buf qm
 TM_SEEDS_buf ?= 1 2 3
 TM_SEEDS_qm ?= 1 2 3
+TM_SEEDS_random ?= 1 2 3 4 5 6
+TM_SEEDS_latency ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known
 # issues. A run of one of them counts as a known failure, which does not
 # fail tm-test, only when it finished and every kind of failure it printed
 # matches TM_KNOWN_KINDS_<name>.
-TM_KNOWN_FAIL :=
+TM_KNOWN_FAIL := port_rate latency
+TM_KNOWN_KINDS_port_rate := target
+TM_KNOWN_KINDS_latency := target
 
 # Scheduler with port outputs, and the port outputs alone
 TM_TESTS += sch out
@@ -46,7 +50,9 @@ TM_KNOWN_FAIL += sch_dwrr
 TM_KNOWN_KINDS_sch_dwrr := failures of: dwrr share$$
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
-TM_TOP_TESTS :=
+TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \
+  reset_mid back_to_back xoff_ignored abort oversize keep_fault random tails_one_bank \
+  jumbo_xoff xon_headroom
 
 # Units whose share of the mutant table has joined CI
 TM_MUTANT_UNITS := in adm buf qm sch out
