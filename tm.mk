@@ -26,9 +26,8 @@ TM_SEEDS_latency ?= 1 2 3
 # issues. A run of one of them counts as a known failure, which does not
 # fail tm-test, only when it finished and every kind of failure it printed
 # matches TM_KNOWN_KINDS_<name>.
-TM_KNOWN_FAIL := port_rate latency
+TM_KNOWN_FAIL := port_rate
 TM_KNOWN_KINDS_port_rate := target
-TM_KNOWN_KINDS_latency := target
 
 # Scheduler with port outputs, and the port outputs alone
 TM_TESTS += sch out

@@ -907,8 +907,8 @@ unit tests included, took 1 minute 38 seconds on one job.
        60 to 9,216 bytes, on random classes and ports. Latency runs from
        the edge of the last ingress beat to the first edge with TVALID high
        at the port.
-     - worst 12 cycles on seeds 1 and 2, 14 on seed 3 (at most 12,
-       missed)
+     - worst 12 cycles on seeds 1 to 6 (at most 12); before the deficit
+       of an empty class was cleared, 14 on seed 3
    * - ``ingress_rate``
      - 20,000 cycles with all eight classes interleaved beat by beat at
        64 bytes, then 20,000 at 60 to 9,216 bytes. Counts the cycles with
@@ -1003,11 +1003,12 @@ Known issues and limits of the top-level tests
   gaps of 1 to 6 cycles between packets once the read engine serves all
   eight ports, 94.24% at worst against 99%. It is listed in
   ``TM_KNOWN_FAIL`` with the failure kind ``target``.
-* ``latency`` misses its target on seed 3 (14 cycles) and on seeds 4 to
-  6 in a probe (13 and 14). Each slow packet follows a long packet of the
-  same class on the same port, whose negative DWRR deficit takes extra
-  cycles of refill before the choice. It is listed in ``TM_KNOWN_FAIL``
-  with the failure kind ``target``, with seeds 1 to 3 in ``tm-test``.
+* ``latency`` missed its target on seeds 3 to 6 (13 and 14 cycles): each
+  slow packet followed a long packet of the same class on the same port,
+  whose negative DWRR deficit took extra cycles of refill before the
+  choice. The specification now clears the deficit of a class with no
+  complete packet, whatever its sign, and the test passes on seeds 1 to 6
+  with a worst of 12 cycles.
 * The port-rate measure counts a queued packet from 11 cycles after its
   last ingress beat, the specification's unloaded latency, because the
   moment a queue holds a complete packet is not seen at the ports.
@@ -1034,10 +1035,9 @@ Known issues and limits of the top-level tests
 * The testbench builds under Verilator 5.052 (``--binary --timing
   --assert``) with every bound checker, and each of the 19 tests was run
   there once on seed 1. All pass except the two known issues:
-  ``port_rate`` misses at 65 bytes, and ``latency`` draws other packets
-  there and measures 13 cycles for an 8,191-byte packet behind a long
-  packet of its class on its port. ``make coverage`` does not run the
-  top-level testbench yet.
+  ``port_rate`` misses at 65 bytes, and ``latency`` measured 13 cycles
+  there before the deficit change, which was not run again under
+  Verilator. ``make coverage`` does not run the top-level testbench yet.
 * The tests do not reach: a pause raised in the cycle its class is
   chosen, as a directed case (``pause`` reaches it only at random); the
   shared pool empty in the middle of a lossy packet; rewrites of MIN,
