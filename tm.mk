@@ -54,7 +54,7 @@ TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lo
   jumbo_xoff xon_headroom
 
 # Units whose share of the mutant table has joined CI
-TM_MUTANT_UNITS := in adm buf qm sch out
+TM_MUTANT_UNITS := in adm buf qm sch out regs
 
 # Fixed seeds, overridable per test as TM_SEEDS_<name>
 tm_seeds_of = $(or $(TM_SEEDS_$(1)),$(SEEDS))

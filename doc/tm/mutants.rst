@@ -52,15 +52,14 @@ only add rows.
      - 2 control, 2 data
    * - 28 to 30
      - registers
-     - ``tmtop-smoke``
+     - ``tmtop-abort`` (row 28), ``tmtop-smoke``
      - 1 control, 2 data
 
 Results
 -------
 
-The rows of the ingress, admission, cell buffer, queue manager, scheduler
-and port output have joined CI. The registers' rows (28 to 30) join when
-their test, the top-level ``smoke``, passes.
+Every row has joined CI. The registers have no unit testbench, so their
+rows run against top-level tests.
 
 .. list-table::
    :header-rows: 1
@@ -72,7 +71,11 @@ their test, the top-level ``smoke``, passes.
      - Killed by their unit tests. Row 1 (the write bank named for a beat
        that did not ask admission) survived the ingress test at first, and
        the test now checks that the write bank is named only for a beat
-       that asked.
+       that asked. Rows 28 and 29 survived ``tmtop-smoke`` at first: row
+       28 (the OVERSIZE interrupt set by another cut cause) is caught by
+       ``tmtop-abort``, which its row now names, and ``tmtop-smoke`` now
+       writes every per-class and per-port setting apart and reads them
+       back, which catches row 29.
    * - 14
      - Survives and is waived. The fault writes the pad bits above the
        side field in the side macro's row as ones, and those bits are never

@@ -23,7 +23,30 @@ class tm_test_smoke extends tm_test;
     end
     env.apb.read(PAL_TM_REG_SHARED, v);
     env.sb.check(v == env.cfg.shared, "apb", $sformatf("SHARED reads %0d after the bad writes", v));
+
+    // Write each class's and port's settings apart, read every one back, then restore them
+    env.progress("reading back the per-class and per-port settings");
+    foreach (array_base[a]) begin
+      bit [31:0] saved[8];
+      for (int i = 0; i < 8; i++) env.apb.read(array_base[a] + 4 * i, saved[i]);
+      for (int i = 0; i < 8; i++) env.apb.write(array_base[a] + 4 * i, pattern(a, i));
+      for (int i = 0; i < 8; i++) begin
+        env.apb.read(array_base[a] + 4 * i, v);
+        env.sb.check(v == pattern(a, i), "apb", $sformatf("register %03h reads %0h, written %0h",
+                                                          array_base[a] + 4 * i, v, pattern(a, i)));
+      end
+      for (int i = 0; i < 8; i++) env.apb.write(array_base[a] + 4 * i, saved[i]);
+    end
   endtask
+
+  // Per-class and per-port arrays, and a value of each entry that fits its field
+  bit [11:0] array_base[] = '{PAL_TM_REG_MIN, PAL_TM_REG_ALPHA, PAL_TM_REG_HEADROOM, PAL_TM_REG_XON_DELTA,
+                              PAL_TM_REG_QUANTUM, PAL_TM_REG_PORT_RATE, PAL_TM_REG_PORT_BURST};
+
+  function bit [31:0] pattern(int a, int i);
+    if (array_base[a] == PAL_TM_REG_ALPHA) return 32'(i + 1);
+    return 32'(100 + 17 * i + a);
+  endfunction
 
   bit [11:0] bad_addr[] = '{12'h002, 12'h011, 12'h044, 12'h1FC, 12'h298, 12'hFFC};
 endclass
