@@ -160,6 +160,9 @@ module pal_tm_sch_port (
   reg prop_valid;
   reg prop_dwrr;
   reg [CLASS_W-1:0] prop_class;
+  reg [CELL_W-1:0] prop_cell;
+  wire [CLASS_W-1:0] next_class;
+  assign next_class = sp_found ? sp_class : dwrr_class;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,8 +172,16 @@ module pal_tm_sch_port (
     end else begin
       prop_valid <= port_tokens && (sp_found || dwrr_found);
       prop_dwrr  <= !sp_found;
-      prop_class <= sp_found ? sp_class : dwrr_class;
+      prop_class <= next_class;
     end
+  end
+
+  // Keep the proposed queue's head beside the proposal. The head of the
+  // queue whose last read returns now moves at the end of this cycle, so
+  // that queue's new head is the returned NEXT.
+  always @(posedge clk) begin
+    if (ret_valid && ret_eop && (next_class == cur_class)) prop_cell <= ret_next;
+    else prop_cell <= heads[next_class*CELL_W+:CELL_W];
   end
 
   // Commit when idle, with room for a new packet. A port whose last cell
@@ -186,7 +197,7 @@ module pal_tm_sch_port (
   wire more;
   wire [CELL_W-1:0] commit_cell;
   assign more = ret_valid && !ret_eop;
-  assign commit_cell = heads[prop_class*CELL_W+:CELL_W];
+  assign commit_cell = prop_cell;
   assign want = room && (commit || (busy && need));
   assign want_cell = busy ? next_cell : commit_cell;
   assign want_class = busy ? cur_class : prop_class;
