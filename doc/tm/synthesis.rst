@@ -88,7 +88,7 @@ paths that were worst before were pipelined in the RTL:
   a take or a charge ahead of the late select.
 * The ingress names the bank it will write from a stage 2 register.
 
-The figures move by tens of ps between runs on nearly the same RTL: on
-the last six revisions the layout estimate lay between +2 and +69 ps and
-the worst path before buffering between -10 and -211 ps. No layout of the
-block has been made.
+The figures move by tens of ps between runs on nearly the same RTL. Over
+the eleven runs made while these paths were pipelined, the layout
+estimate lay between +2 and +97 ps and the worst path before buffering
+between -9.2 and -316.7 ps. No layout of the block has been made.
