@@ -9,8 +9,7 @@ as built already avoids. The tables keep the failing case, its severity,
 the fix and the test or run that covers it. Unit tests run as ``make
 tmunit-NAME`` and the buffer pipeline model as ``make tm-model``. The
 phases named in parentheses are described in the traffic manager's test
-plan. The block's top-level testbench is not in CI yet, so each finding is
-covered at the unit level.
+plan. Top-level tests run as ``make tmtop-NAME``.
 
 Plan review
 -----------
@@ -42,7 +41,8 @@ Plan review
      - ``tmunit-in`` (back-to-back one-beat packets), ``tmunit-qm``
        (back-to-back one-beat packets on one queue, a queue emptied and
        refilled in one cycle), ``tmunit-sch`` (every packet sent whole
-       and in order), ``tm-model`` (findings B2 to B5)
+       and in order), ``tmtop-back_to_back``, ``tm-model`` (findings B2
+       to B5)
    * - 2
      - Eight classes send 1,024-byte packets to every port, so every last
        beat takes the same allocator slot and all 64 tails land in bank
@@ -61,7 +61,8 @@ Plan review
      - ``tmunit-buf`` (``cap_lineup`` and ``capped_only``: run length
        against the bound, and the state with only capped banks free),
        ``tmunit-sch`` (aligned tails with runs of 5 writes aimed at a
-       port's next cell, no-gap assertion on every port)
+       port's next cell, no-gap assertion on every port),
+       ``tmtop-tails_one_bank``
    * - 3
      - Class 0 with ALPHA 1/64 sends one 9,216-byte packet into an idle
        block. Its shared use reaches the threshold at cell 75, headroom
@@ -73,7 +74,7 @@ Plan review
      - Each lossless class's minimum holds one MAX_LEN packet (a register
        rule), and XOFF drops when the class's shared use is zero.
      - ``tmunit-adm`` (a jumbo packet stopped by XOFF in its middle at
-       ALPHA code 0 with lossy queues congested)
+       ALPHA code 0 with lossy queues congested), ``tmtop-jumbo_xoff``
    * - 4
      - Port 1 is paused for class 0 during a lossy flood on a shaped port.
        Class 0 crosses its threshold and fills its headroom. The flood
@@ -86,7 +87,7 @@ Plan review
        XON_DELTA below the threshold, or zero. Freed cells return by count
        to headroom, then shared, then the minimum.
      - ``tmunit-adm`` (XOFF held while a paused port keeps the headroom
-       full, then XON only with the headroom empty)
+       full, then XON only with the headroom empty), ``tmtop-xon_headroom``
    * - 5
      - Class 2 is in the middle of a 10-beat packet when the block alone
        is reset. The source holds beat 5 through the reset, as AXI4-Stream
@@ -97,7 +98,9 @@ Plan review
        counted in RESET_DROP. A reset in the middle of a frame truncates it
        at the MAC, so the MACs' transmit paths are reset with the block.
      - ``tmunit-in`` (reset of every class mid-packet, with a beat held
-       through the reset and presented in the first cycle after it)
+       through the reset and presented in the first cycle after it),
+       ``tmtop-reset_mid`` (with an APB access in the first cycle after
+       reset)
 
 Protocol model
 --------------
