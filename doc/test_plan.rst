@@ -71,8 +71,8 @@ jobs and ``TIME_JOB`` set, so its parts overlap and only the whole run has
 a wall time. That run had not finished its coverage runs, proofs and
 mutants when the figures below were taken, so the table holds no total
 for those parts. A later clean run of ``.ci/run`` with all three blocks,
-on an otherwise quiet machine with 8 cores, took 24 minutes 13 seconds of
-wall time and 135 minutes of processor time: under the wall time aimed
+on an otherwise quiet machine with 8 cores, took 23 minutes 25 seconds of
+wall time and 132 minutes of processor time: under the wall time aimed
 at and over the processor time.
 
 .. list-table::
