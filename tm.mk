@@ -24,10 +24,11 @@ TM_SEEDS_latency ?= 1 2 3
 
 # Known issues: tests that fail for a reason listed in the README's known
 # issues. A run of one of them counts as a known failure, which does not
-# fail tm-test, only when it finished and every kind of failure it printed
-# matches TM_KNOWN_KINDS_<name>.
+# fail tm-test, only when it finished and each of its "failures of:" lines
+# matches TM_KNOWN_KINDS_<name>, a pattern anchored at both ends so that any
+# other kind of failure in the same run fails it.
 TM_KNOWN_FAIL := port_rate
-TM_KNOWN_KINDS_port_rate := target
+TM_KNOWN_KINDS_port_rate := failures of: 65-byte target$$
 
 # Scheduler with port outputs, and the port outputs alone
 TM_TESTS += sch out

@@ -920,8 +920,8 @@ unit tests included, took 1 minute 38 seconds on one job.
        cycles. A cycle counts when TREADY is high and the port is inside a
        packet or holds one whose last ingress beat is at least 11 cycles
        old. Prints the share of each port.
-     - worst port 100% at 64 bytes, 94.24% at 65 bytes (missed),
-       99.79% mixed (at least 99%)
+     - worst port 100% at 64 bytes, 94.11% at 65 bytes (missed),
+       99.80% mixed (at least 99%)
    * - ``incast``
      - Every class to port 0 at the full ingress rate for 6,000 cycles,
        MAX_LEN 2,048, SHARED 600. No lossless packet may be dropped or cut,
@@ -1001,8 +1001,11 @@ Known issues and limits of the top-level tests
 
 * ``port_rate`` misses its target at 65 bytes: backlogged ports leave
   gaps of 1 to 6 cycles between packets once the read engine serves all
-  eight ports, 94.24% at worst against 99%. It is listed in
-  ``TM_KNOWN_FAIL`` with the failure kind ``target``.
+  eight ports, 94.11% at worst against 99% (seed 1). The test reports
+  this miss under the failure kind ``65-byte target``, and it is listed in
+  ``TM_KNOWN_FAIL`` with a pattern that accepts that kind alone, so any
+  other failure of the run, including a miss at 64 bytes or mixed sizes,
+  fails ``tm-test``.
 * ``latency`` missed its target on seeds 3 to 6 (13 and 14 cycles): each
   slow packet followed a long packet of the same class on the same port,
   whose negative DWRR deficit took extra cycles of refill before the

@@ -43,13 +43,14 @@ class tm_test;
     env.cov.report(name);
   endtask
 
-  // A measured figure against its target
-  function void figure(string what, real value, real target, bit at_most, string unit);
+  // A measured figure against its target, failed under its own kind
+  function void figure(string what, real value, real target, bit at_most, string unit,
+                       string kind = "target");
     bit ok;
     ok = at_most ? value <= target : value >= target;
     $display("figure %s: %0.2f%s, target %s %0.2f%s (make tmtop-%s): %s", what, value, unit,
              at_most ? "at most" : "at least", target, unit, name, ok ? "met" : "MISSED");
-    if (!ok) env.sb.fail("target", $sformatf("target missed: %s", what));
+    if (!ok) env.sb.fail(kind, $sformatf("target missed: %s", what));
   endfunction
 
   // A drawn packet of the source's mix

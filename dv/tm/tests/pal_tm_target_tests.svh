@@ -151,7 +151,9 @@ class tm_test_port_rate extends tm_test;
                env.port_busy[p], env.port_work[p], r);
       if (r < worst) worst = r;
     end
-    figure($sformatf("worst port beat share with work, %s", what), worst, 99.0, 0, "%");
+    // Report the 65-byte miss under a kind of its own, the one listed known issue
+    figure($sformatf("worst port beat share with work, %s", what), worst, 99.0, 0, "%",
+           size == 65 ? "65-byte target" : "target");
     for (int c = 0; c < 8; c++) env.src.pending[c].delete();
     while (!env.src.idle()) env.cycles(1);
     env.drain(drain_cycles);
