@@ -188,16 +188,24 @@ most one credit per cycle on ``die_credit_valid`` with
 that class. A class qualifies for a credit while its outstanding die
 credits (issued and not yet used by a beat) are below CREDIT_CAP and a
 grant of one cell passes the admission rule below. Qualifying classes are
-served round robin. Classes 6 and 7 get no credits.
+served round robin. Classes 6 and 7 get no credits. A credit is
+outstanding from the edge at which ``die_credit_valid`` is sampled with it,
+so a beat that transfers at that edge uses it.
 
 A lossless beat that arrives with no outstanding credit for its class is
 accepted while a one-cell grant for it would keep the committed total at
 or below 2,048 (or, for a class below its MIN, the sum of usage at or
 below 2,048), and it counts CREDIT_ERR and sets IRQ_STATUS.CREDIT_ERR.
-The alpha test does not apply to it. Otherwise it is held with
-``s_axis_tready`` low. A free cell that backs another class's credits or
-reserved minimum is therefore never taken by a beat without credit, so a
-credited beat always finds its cell.
+The alpha test does not apply to it. Otherwise it waits until such a
+grant passes. A free cell that backs another class's credits or reserved
+minimum is therefore never taken by a beat without credit, so a credited
+beat always finds its cell, although it can wait behind such a beat.
+
+A beat that waits (a lossless beat without credit that finds no room, or
+a best-effort first beat) is not held on the port. It transfers into the
+two-beat ingress buffer, one more beat can transfer behind it, and
+``s_axis_tready`` then stays low until the waiting beat is admitted. Every
+later beat, credited or not, waits behind it.
 
 Admission rule
 ~~~~~~~~~~~~~~
@@ -235,7 +243,12 @@ per cycle. Because a delayed free only withholds room, no grant is ever
 made that the exact rule would refuse. A raised MIN never takes cells that other
 classes hold. It takes effect as shared cells drain, because a class
 within its minimum needs only the sum of ``U`` to stay within 2,048. A
-credited lossless beat always finds a free cell.
+credited lossless beat always finds a free cell, although it can wait
+behind a beat that waits for room (Die credits).
+
+``die_credit_valid`` is registered. A credit sampled at edge E was granted
+in the cycle that ends at edge E - 1, and the delays above count to that
+cycle.
 
 Best-effort packets
 ~~~~~~~~~~~~~~~~~~~
@@ -247,20 +260,24 @@ packet that is not granted is discarded beat by beat with
 ``s_axis_tready`` high and counted once in BE_DROP. A packet longer than
 BE_MAX cells is cut: its BE_MAX-th cell is stored with its end-of-packet
 bit set, the rest of its beats are discarded with ``s_axis_tready`` high,
-and the packet is counted once in OVERSIZE.
+and the packet is counted once in OVERSIZE. A packet is cut at the BE_MAX
+that its reservation used at its first beat, and a write of BE_MAX applies
+from the next first beat.
 
 The die credit and the best-effort reservation share the one grant per
 cycle. Which of the two goes first in a cycle is free, and the loser
-waits. A best-effort first beat that waits is held with ``s_axis_tready``
-low.
+waits. A best-effort first beat that waits does so in the ingress buffer,
+as described under Die credits.
 
 Ingress ready
 ~~~~~~~~~~~~~
 
 ``s_axis_tready`` can be low for a cycle at any time, because the packer's
 read of the transmit store wins a bank conflict and the ingress write
-waits. It is also low in reset, while a best-effort first beat waits for
-its grant, and while a lossless beat without credit finds no free cell.
+waits. It is also low in reset, and once one more beat has transferred
+behind a beat that waits (a best-effort first beat waiting for its grant,
+or a lossless beat without credit that finds no free cell), until that
+beat is admitted.
 Cells are admitted whatever the link state, and they wait in their class
 queue until the link is ACTIVE.
 
@@ -317,8 +334,11 @@ A flush closes every packet left open at egress with an abort beat:
 ``m_axis_tvalid`` with ``m_axis_tlast`` 1, ``m_axis_tuser`` 1,
 ``m_axis_tdata`` zero and ``m_axis_tid`` the class. Each class keeps an
 abort-pending bit, and its abort beat leaves as soon as its XOFF is low,
-before any new packet of that class. The link handshake does not wait for
-abort beats, and an abort beat releases no credit. Every other beat has
+before any new packet of that class. Up to ``PAL_XOFF_BEATS`` cells of a
+class that were read from the receive store before the flush still leave,
+and the abort beat follows them when they leave a packet open. The link
+handshake does not wait for abort beats, and an abort beat releases no
+credit. Every other beat has
 ``m_axis_tuser`` low.
 
 Egress latency
@@ -336,7 +356,9 @@ The bridge drives a flit as four beats on consecutive cycles with
 ``phy_tx_valid`` is low between flits when nothing is sent. A flit starts
 only while ``phy_link_up`` is high. Flits go out in DOWN, RETRAIN and
 FAILED never, in INIT only as INIT and INIT_ACK, and in ACTIVE of every
-kind.
+kind. The one exception is a flit the packer took before a flush, which
+still leaves whole, with its old fields, starting up to 6 cycles after the
+edge that decides the flush.
 
 The PHY ignores beats while ``phy_link_up`` is low, so a flit that is on
 the wire when link-up falls is lost. When ``phy_link_up`` falls in ACTIVE,
@@ -586,6 +608,12 @@ Outside ACTIVE the bridge counts CRC_ERR and HDR_ERR for steps 1 and 2,
 hands INIT and INIT_ACK to link control, and drops every normal flit
 without using it and without a NAK. No flit requests a NAK outside ACTIVE.
 
+A flit whose last beat, or cut, is sampled within four cycles before the
+bridge leaves ACTIVE may be judged in either state. A flit cut by a fall of
+``phy_link_up`` is judged after the bridge has entered RETRAIN, or, after a
+training of one or two cycles, after it is back in ACTIVE, and then it
+requests a NAK.
+
 NAK rule
 ~~~~~~~~
 
@@ -620,10 +648,11 @@ Credit-field rotation
 ~~~~~~~~~~~~~~~~~~~~~
 
 Entry 0 walks classes 0, 1, ... 7 in strict round robin, one step per
-data or normal control flit, starting at class 0 after reset and after
-every flush. Entry 1 carries, among the classes other than entry 0's, the
-class whose total changed longest ago without being sent in either entry,
-and when none is pending, the class after entry 0's in the round robin.
+data or normal control flit committed, including one that a link fall
+then drops, starting at class 0 after reset and after every flush. Entry 1
+carries, among the classes other than entry 0's, the class whose total
+changed longest ago without being sent in either entry, and when none is
+pending, the class after entry 0's in the round robin.
 The two entries therefore never name one class, and every total goes out
 at least once in every eight normal flits.
 
@@ -740,17 +769,20 @@ INIT periods). It enters INIT as usual when ``phy_link_up`` is high, but
 during the silence it sends nothing and uses no received flit, except that
 it notes the echo field of every INIT_ACK with good CRCs. The first INIT
 after reset therefore carries the last echo noted plus one, or 1 when none
-was seen, and it leaves 128 cycles after reset when the link is already
-up. The peer may still hold, and echo, a tag of the bridge from
-before the reset. Without the hold, a new tag could equal that old one,
-and an answer meant for the old session would be taken as a handshake of
-the new one. The hold must outlast a round trip plus one INIT period,
+was seen. When ``phy_link_up`` is high by then, its first beat is sampled
+at edge E1 + 135 (E1 as under Reset), because the hold ends at E1 + 128 and
+the packer takes 7 cycles. The peer may still hold, and echo, a tag of the
+bridge from before the reset. Without the hold, a new tag could equal that
+old one, and an answer meant for the old session would be taken as a
+handshake of the new one. The hold must outlast a round trip plus one INIT period,
 which 128 cycles does for a one-way delay of up to 40 cycles.
 
 In INIT a bridge sends a flit every 32 cycles: INIT while it does not know
 the peer's tag, and INIT_ACK (own tag, echo = peer tag, active = 0) once it
 does. It sends the first one at once on entering INIT, and it answers a
-newly learnt peer tag at the next flit boundary.
+newly learnt peer tag in the next 32-cycle slot. An INIT or INIT_ACK that
+starts within 12 cycles after the last beat of a received INIT or INIT_ACK
+may still carry the content from before it.
 
 .. list-table::
    :header-rows: 1
@@ -839,13 +871,16 @@ clears its NAK state and keeps its expected number, the replay timer
 restarts, and the first replayed flit leaves within 8 cycles of the edge
 that samples ``phy_link_up`` high. This holds at both ends, whichever end
 asked, for any training from 1 cycle of ``phy_link_up`` low to 2,000.
-Lossless cells are neither lost nor repeated at egress.
+A NAK flag requested before the fall and not yet sent leaves with the first
+flit after link-up. Lossless cells are neither lost nor repeated at
+egress.
 
 RETRAINS is cleared by ack progress. When a retrain would take it above
 RETRAIN_LIMIT, the bridge enters FAILED from ACTIVE instead of retraining,
 so it raises no ``phy_retrain_req`` and the RETRAIN counter is not
-incremented. A retrain that lasts more than RETRAIN_TIMEOUT cycles from
-entry to the rise of ``phy_link_up`` also enters FAILED. Either way
+incremented. The bridge also enters FAILED at edge F + RETRAIN_TIMEOUT + 1,
+where F is the edge that entered RETRAIN, unless that edge samples
+``phy_link_up`` high after its fall. Either way
 IRQ_STATUS.FAILED is set. With the reset values, four retrains without ack
 progress are made and the request for a fifth fails the link.
 
@@ -882,7 +917,7 @@ An access in the first cycle after reset sees that state:
   the link;
 * received flits are used for nothing but the echo of INIT_ACK during
   the reset hold, and with ``phy_link_up`` high the link enters INIT and
-  sends its first INIT 128 cycles after E1.
+  the first beat of its first INIT is sampled at edge E1 + 135.
 
 Reset of one bridge
 ~~~~~~~~~~~~~~~~~~~
@@ -1026,8 +1061,8 @@ Global registers
      - 19:0
      - 8192
      - RW
-     - FAILED is entered when a retrain lasts longer than this many
-       cycles.
+     - Length of a retrain, in cycles, after which FAILED is entered
+       (Retrain).
    * - 0x030
      - TAGS
      - 9:0 OWN, 25:16 PEER, 31 PEER_VALID
@@ -1237,7 +1272,7 @@ order.
        lossless beat without credit)
      - One grant per cycle. The request goes first, but in the cycle after
        a request has kept a due die credit back, the request waits (its
-       beat is held with ``s_axis_tready`` low) and the credit is issued,
+       beat waits in the ingress buffer) and the credit is issued,
        so a stream of requests cannot starve die credits.
    * - Grant and cell free, grant and MIN write
      - The grant sees every free and ALPHA or CREDIT_CAP write that
@@ -1250,11 +1285,14 @@ order.
    * - NAK during a replay
      - The ack is applied, then the replay pointer moves to ack + 1, which
        may be behind or ahead of where it was. A flit the packer has
-       already taken is still sent.
+       already taken is still sent, and it starts at most 12 cycles after
+       the edge that samples the last beat of the flit that carried the
+       NAK.
    * - Ack passing the replay pointer
      - The replay pointer moves up to ``oldest``. A replayed flit the
-       packer has already taken is still sent, and the ack walk waits for
-       its cells to be read.
+       packer has already taken is still sent, starting at most 12 cycles
+       after the edge that samples the last beat of the flit that carried
+       the ack, and the ack walk waits for its cells to be read.
    * - NAK and timer expiry
      - One rewind, to ack + 1, counted as a NAK rewind.
    * - Retrain during a replay
