@@ -905,8 +905,7 @@ the difference is a decision of this design.
    * - M4
      - The hole timer runs while E is missing below H, whether or not a
        later flit is held, and its range ends at the first held flit or
-       at H. The interface specification still gives the earlier rule (a
-       later flit must be held), and this unit follows the model.
+       at H.
    * - P1
      - An in-order flit moves E in its classification cycle and never sets
        its bit, so D never passes E.

@@ -161,16 +161,18 @@ with TLAST on the fourth is a flit. Every other frame is discarded:
 * a frame whose fourth beat has no TLAST is discarded, and so is every
   later beat up to and including the next TLAST.
 
-A discarded frame counts once in FRAMING and sets IRQ_STATUS.FRAMING. Its
-window place is returned. Because framing restarts after every TLAST, the
+A discarded frame counts once in FRAMING and sets IRQ_STATUS.FRAMING, at
+the edge after the one that takes the deciding beat. Its window place is
+returned. Because framing restarts after every TLAST, the
 block re-locks to the upper layer's flits by itself after any fault, and
 only the flit in which the fault happened is lost.
 
 Ready and window
 ~~~~~~~~~~~~~~~~
 
-``s_axis_tready`` is high for the first beat of a frame only when all of
-these hold in that cycle:
+``s_axis_tready`` is high for the first beat of a frame exactly in the
+cycles in which all of these hold, other than the cycle after the edge
+that decides a flush:
 
 * the link is ACTIVE;
 * the input buffer has room for a whole flit (it holds two);
@@ -508,9 +510,10 @@ boundary it takes the first of these that is ready:
 #. a control flit that is due.
 
 In INIT only the first kind is sent, and in DOWN, RETRAIN and FAILED none.
-The header is bound at the boundary, from the state of that cycle: every
-data and control flit, new or replayed, carries the freshest ack (E - 1)
-and the next queued NAK, which leaves the NAK queue with that flit. A
+The header is bound at the boundary. Every data and control flit, new or
+replayed, carries as ACK the value E - 1 and as NAK the head of the NAK
+queue, both as they stood in the cycle before the boundary, and that NAK
+leaves the queue with the flit. A
 replayed flit keeps its sequence number and payload and gets a fresh
 header, CRC and parity. Beats 0 to 2 carry nothing formed late, and beat
 3 carries the header, CRC and parity.
@@ -525,12 +528,12 @@ Precisely, let ``c0`` be the first cycle in which the ack differs from the
 ack of the last data or control flit bound, or a NAK is waiting, with no
 such flit bound since. The control flit's first beat leaves at least
 ACK_BOUND cycles after ``c0``, and with nothing else to send at most
-ACK_BOUND + 4 cycles after it. The same holds for REFRESH counted from the
-last data or control flit bound, from entry to ACTIVE or from a flush,
-whichever is latest. INIT and
-INIT_ACK do not restart these counts. After reset and after a flush the
-ack last sent counts as 1,023, so nothing is pending. A control flit never delays a ready
-data flit, but a data flit that becomes ready just after a control flit
+ACK_BOUND + 4 cycles after it, or ACK_BOUND + 6 when ACK_BOUND is 0. The
+same holds for REFRESH counted from the last data or control flit bound,
+from entry to ACTIVE or from a flush, whichever is latest, with REFRESH + 6
+when REFRESH is below 2. INIT and INIT_ACK do not restart these counts.
+After reset and after a flush the ack last sent counts as 1,023, so
+nothing is pending. A control flit never delays a ready data flit, but a data flit that becomes ready just after a control flit
 took the boundary waits up to three cycles for the next one.
 
 Acks
@@ -538,7 +541,9 @@ Acks
 
 Acks are cumulative. A used ack ``a`` moves ``oldest`` to ``a + 1`` when
 that is ahead of ``oldest``, which releases the flits it passes and counts
-as ack progress. An ack that does not move ``oldest`` changes nothing.
+as ack progress. An ack that does not move ``oldest`` changes nothing. The
+transmit side uses a passing flit's ack and NAK one cycle after the flit
+passes.
 
 Selective replay
 ~~~~~~~~~~~~~~~~
@@ -548,7 +553,9 @@ in a FIFO of 8 ranges (``PAL_FL_RPLQ_DEPTH``) and counts SNAK_RCVD. The
 range at the head is trimmed against ``oldest`` when it reaches the head
 and again before each of its flits is sent, and it is dropped when nothing
 is left. Its flits are replayed in order, one per boundary, ahead of new
-flits. A selective NAK that finds the FIFO full is turned into a go-back.
+flits. A range queued in an empty FIFO is replayed from at most the second
+boundary after the cycle of its use. A selective NAK that finds the FIFO
+full is turned into a go-back.
 
 Go-back
 ~~~~~~~
@@ -564,7 +571,8 @@ back starts on:
 * the start of a retrain, in the cycle the block enters RETRAIN.
 
 A go-back takes effect at the first boundary after the cycle in which it
-starts. The go-back of a retrain waits through the training, because no
+starts, so a go-back NAK takes effect at the first boundary after the
+cycle in which it is used. The go-back of a retrain waits through the training, because no
 flit is bound outside ACTIVE. After link-up, the first flit the block sends
 is therefore the oldest unacked flit, bound at the first boundary in
 ACTIVE, and the go-back runs to its end before a new flit that waits in
@@ -588,9 +596,10 @@ Replay timer and failed replays
 
 The replay timer runs in ACTIVE while some transmitted flit is unacked. It
 restarts from zero on ack progress, on every go-back and on entry to ACTIVE,
-and it stops, without running, outside ACTIVE. When it has run
-REPLAY_TIMER cycles since its last restart it expires and starts a
-go-back. A used go-back NAK and an expiry in the same cycle make one
+and it stops, without running, outside ACTIVE. When it expires it starts
+a go-back. A timer restarted in cycle R expires in cycle R + its bound
+(REPLAY_TIMER, NAK_RETRY), in every running cycle when the bound is 0 or
+1, and at once when the bound is lowered below the running count. A used go-back NAK and an expiry in the same cycle make one
 go-back, counted in GNAK_RCVD only.
 
 Every go-back with something unacked, except the one at the start of a
@@ -598,7 +607,8 @@ retrain, adds one to the failed-replay count (STATUS.REWINDS, stops at
 255). The count is cleared by ack progress and when a retrain starts, and
 it is held at zero while nothing transmitted is unacked, so a block that
 only receives never retrains by count. When the count exceeds
-RETRAIN_THRESH, the block requests a retrain.
+RETRAIN_THRESH, the block requests a retrain. It enters RETRAIN at most
+two cycles after the go-back that takes the count above RETRAIN_THRESH.
 
 Receive sequence rules
 ----------------------
@@ -664,13 +674,13 @@ sent NAK counts SNAK_SENT or GNAK_SENT.
 Hole timer
 ~~~~~~~~~~
 
-While E is missing and below H, a hole timer runs in ACTIVE, whether or
-not a later flit is held. It restarts from zero whenever E moves, when it
-fires, and on entry to ACTIVE. When it has run NAK_RETRY cycles while the
-NAK queue is empty and no go-back NAK is armed, it fires and queues the
-run from E up to the first held flit, or up to H when none is held, as a
-missing run under the rules above (a selective NAK of up to 15 numbers, or
-else a go-back). In the cycle after a flit is classified it waits one
+The hole timer counts every cycle in ACTIVE while E is missing below H,
+whether or not a later flit is held. It restarts from zero whenever E
+moves and on entry to ACTIVE, and its bound is NAK_RETRY. When it fires,
+its run, from E up to the first held flit or up to H when none is held, is
+queued as a missing run under the rules above (a selective NAK of up to 15
+numbers, or else a go-back) if the NAK queue is empty after that cycle's
+take, and given up otherwise. It restarts either way. In the cycle after a flit is classified it waits one
 cycle, so the queue takes one push a cycle. This recovers a lost NAK or a
 lost replay without a go-back, also when the last flits of a burst and the
 flit carrying their NAK were lost. NAK_RETRY should be above the NAK round
@@ -990,9 +1000,9 @@ read-only register or field is ignored without an error. Bits not named
 in a register read as zero.
 
 A write takes effect at the clock edge that ends its access phase, and
-the hardware uses the new value from the next cycle on. A timer expires in
-the first cycle in which its count is at or above its bound, so a bound
-lowered below a running count expires at once. A read returns the value at
+the hardware uses the new value from the next cycle on. The replay timer
+and the hole timer expire as given under Replay timer and failed replays.
+A read returns the value at
 the start or at the end of the setup cycle, which is free, so a register
 that hardware changes in that cycle may read either way.
 
@@ -1167,11 +1177,12 @@ the receive checks count in every link state.
    * - 0x11C
      - 7
      - SNAK_SENT
-     - Flits sent with a selective NAK.
+     - Flits sent with a selective NAK, counted at the boundary that binds
+       the flit, also when a link fall then mutes it.
    * - 0x120
      - 8
      - GNAK_SENT
-     - Flits sent with a go-back NAK.
+     - Flits sent with a go-back NAK, counted as SNAK_SENT.
    * - 0x124
      - 9
      - SNAK_RCVD
@@ -1270,6 +1281,11 @@ follows. Where the order is free, a test must accept either order.
    * - Ack passing the replay pointer
      - The pointer moves up to ``oldest``. A replayed flit already bound
        is sent.
+   * - A flit's ack or NAK and the boundary right after the flit passes
+     - The boundary does not see them yet. The flit bound there can still
+       be a new flit, a new flit ahead of the next queued selective range,
+       or a replay of a flit that the ack releases, which the far end
+       stores or drops as a duplicate.
    * - Retrain during a replay
      - The flit on the wire finishes or is lost with the link. When the
        retrain starts, the sender goes back to ``oldest`` without counting
@@ -1287,6 +1303,9 @@ follows. Where the order is free, a test must accept either order.
      - The flit leaves whole.
    * - Flush and a flit that passes its checks in the same cycle
      - The flit is dropped and not counted lost.
+   * - Flush and an ack in one cycle
+     - The ack in the cycle that decides the flush is not applied, and
+       the flits it would release count in TX_LOST.
    * - Peer INIT and software re-init in one cycle
      - One flush and one new own tag. The peer tag is recorded, and the
        block enters INIT and sends INIT_ACK.
@@ -1301,12 +1320,20 @@ follows. Where the order is free, a test must accept either order.
    * - Ack progress and the start of a retrain in one cycle
      - The ack clears STATUS.RETRAINS first, and the retrain then counts
        one.
+   * - A data or control flit that passes in the cycle whose edge leaves
+       ACTIVE
+     - The flit is used.
+   * - An INIT_ACK owed when a retrain starts
+     - It is dropped. The peer, which renews its tag when the link falls,
+       sends a new INIT after the retrain.
    * - Return of ``phy_link_up`` and the retrain time-out in one cycle
      - The block returns to ACTIVE.
    * - Missing run or hole timer and a full NAK queue whose head leaves
        in the same cycle
      - The order is free. The run is either queued or turns into a
        go-back.
+   * - A missing run and the hole timer's run in one cycle
+     - The missing run is queued first.
    * - APB write and hardware increment of a counter
      - The counter holds the increment after the write.
    * - APB write-one-to-clear and hardware set of an interrupt bit

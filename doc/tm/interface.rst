@@ -839,6 +839,8 @@ accept either order.
      - ``xoff`` stays high.
    * - An abort beat while its class discards a dropped or cut packet
      - The discard ends and nothing is counted.
+   * - An abort beat that ends a reset discard
+     - The discard ends and RESET_DROP counts one.
    * - Beats of different classes in consecutive cycles
      - Each is handled in its own context. The order between classes is
        free.
