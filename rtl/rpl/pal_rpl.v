@@ -278,8 +278,8 @@ module pal_rpl (
 
   assign pending_nxt = !flushing_nxt && (ptr_nxt != next_nxt);
 
-  // Count rewinds since the last ack progress
-  assign rewind_base = ack_ok ? {PAL_THRESH_W{1'b0}} : rewind_cnt;
+  // Count rewinds since the last ack progress or entry to RETRAIN
+  assign rewind_base = (ack_ok || lk_retrain_start) ? {PAL_THRESH_W{1'b0}} : rewind_cnt;
   assign rewind_nxt = lk_flush ? {PAL_THRESH_W{1'b0}} :
       (rewind && (rewind_base != REWIND_SAT)) ? rewind_base + 1'b1 : rewind_base;
 

@@ -327,8 +327,8 @@ module tb;
     end
     if (m_flushing) m_ptr = m_next;
 
-    // Rewinds since the last ack progress
-    if (ack_ok) m_rewinds = 0;
+    // Rewinds since the last ack progress or entry to RETRAIN
+    if (ack_ok || a_retrain) m_rewinds = 0;
     if (m_rewind && m_rewinds < 255) m_rewinds++;
     if (a_flush) m_rewinds = 0;
     m_retrain_req = m_rewinds > a_thresh;
@@ -658,6 +658,9 @@ module tb;
   endtask
 
   initial begin
+    int rewinds_seen;
+    int wait_steps;
+
     errors = 0;
     step = 0;
     lk_cfg_replay_timer = 16'd300;
@@ -859,6 +862,41 @@ module tb;
     knobs(0, 0, 0, 100, 0, 1);
     hold_acks = 1;
     run(400);
+    drain();
+
+    // No acks at all: three timer rewinds pass a threshold of 2, and after
+    // the retrain three more are needed before the next request
+    $display("rpl: rewind count restarts on entry to RETRAIN");
+    lk_cfg_replay_thresh = 8'd2;
+    lk_cfg_replay_timer  = 16'd80;
+    knobs(100, 0, 0, 0, 0, 1);
+    hold_acks = 1;
+    run(20);
+    knobs(0, 0, 0, 0, 0, 1);
+    hold_acks = 1;
+    rewinds_seen = 0;
+    for (wait_steps = 0; wait_steps < 400 && !rp_retrain_req; wait_steps++) begin
+      cycle();
+      if (rp_timer_replay) rewinds_seen++;
+    end
+    if (!rp_retrain_req || rewinds_seen != 3)
+      fail($sformatf("retrain request %0d after %0d timer rewinds", rp_retrain_req, rewinds_seen));
+    lk_state = RETRAIN;
+    lk_retrain_start = 1;
+    n_retrain++;
+    run(12);
+    if (rp_retrain_req) fail("retrain request held in RETRAIN");
+    lk_state = ACTIVE;
+    rewinds_seen = 0;
+    for (wait_steps = 0; wait_steps < 400 && !rp_retrain_req; wait_steps++) begin
+      cycle();
+      if (rp_timer_replay) rewinds_seen++;
+    end
+    $display("rpl: next retrain request %0d cycles after link-up, after %0d timer rewinds",
+             wait_steps, rewinds_seen);
+    if (!rp_retrain_req || rewinds_seen != 3)
+      fail($sformatf(
+           "retrain request %0d after %0d timer rewinds in ACTIVE", rp_retrain_req, rewinds_seen));
     drain();
     lk_cfg_replay_thresh = 8'd8;
     lk_cfg_replay_timer  = 16'd300;
