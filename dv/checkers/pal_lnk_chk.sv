@@ -193,7 +193,9 @@ module pal_lnk_chk (
       lk_ctrl_echo
   ) && $stable(
       lk_ctrl_active
-  )) || lk_flush || (lk_state != INIT && lk_state != ACTIVE))
+  )) || lk_flush || (lk_state != INIT && lk_state != ACTIVE) || (lk_state == ACTIVE && $past(
+      lk_state
+  ) == INIT))
   else $error("pal_lnk: control request dropped or changed before done");
 
   a_ctrl_done_clears :

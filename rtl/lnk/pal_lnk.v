@@ -186,6 +186,7 @@ module pal_lnk (
   wire [PAL_RETRAIN_TIMER_W-1:0] cfg_retrain_timeout;
   reg                            evt_failed;
   reg                            evt_retrain;
+  reg                            evt_link_down;
   reg                            evt_peer_init;
   reg                            init_entry;
 
@@ -226,10 +227,14 @@ module pal_lnk (
   reg                   go_failed;
   reg                   relink_now;
   reg                   cancel_ctrl;
+  wire                  reinit_now;
   wire                  retrain_trigger;
   wire                  retrain_wanted;
   wire [PAL_THRESH_W:0] retrain_count_inc;
   wire                  retrain_over_limit;
+
+  // Ignore a software re-init while a flush runs
+  assign reinit_now = sw_reinit && !lk_flush && !rp_flush_busy;
 
   assign retrain_trigger = (rp_retrain_req && retrain_armed) || sw_retrain || !phy_link_up;
   assign retrain_wanted = retrain_pending || retrain_trigger;
@@ -245,7 +250,7 @@ module pal_lnk (
     go_failed  = 1'b0;
     relink_now = 1'b0;
 
-    if (sw_reinit) begin
+    if (reinit_now) begin
       // Software re-init flushes in every state
       flush_now = 1'b1;
       if (phy_link_up) begin
@@ -332,6 +337,7 @@ module pal_lnk (
       confirm_hold     <= 1'b0;
       evt_failed       <= 1'b0;
       evt_retrain      <= 1'b0;
+      evt_link_down    <= 1'b0;
       evt_peer_init    <= 1'b0;
       init_entry       <= 1'b0;
     end else begin
@@ -341,7 +347,9 @@ module pal_lnk (
       lk_relink <= relink_now;
       evt_failed <= go_failed;
       evt_retrain <= go_retrain;
-      evt_peer_init <= flush_now && !sw_reinit;
+      evt_link_down <= !phy_link_up &&
+          (lk_state == PAL_LK_INIT || (lk_state == PAL_LK_ACTIVE && !retrain_pending));
+      evt_peer_init <= flush_now && !reinit_now;
       init_entry <= enter_init;
       // Keep data back at bring-up until the confirming INIT_ACK has been
       // requested, because the request only then wins the next boundary.
@@ -360,7 +368,7 @@ module pal_lnk (
 
       // Learn the peer's tag from any INIT or INIT_ACK seen in INIT, and from
       // the INIT that starts a flush in ACTIVE
-      if (rc_init_valid && !sw_reinit &&
+      if (rc_init_valid && !reinit_now &&
           ((lk_state == PAL_LK_INIT && phy_link_up && !quiet) ||
            (lk_state == PAL_LK_ACTIVE && peer_new))) begin
         peer_tag   <= rc_init_tag;
@@ -390,8 +398,12 @@ module pal_lnk (
 
         if (lk_state != PAL_LK_INIT) periodic_due <= 1'b0;
 
-        // Issue the next request once the previous one is gone
-        if (!lk_ctrl_req && !quiet) begin
+        // Issue the next request once the previous one is gone. Entry to
+        // ACTIVE withdraws a periodic INIT or INIT_ACK still waiting, because
+        // an INIT sent in ACTIVE would start a new session at the peer.
+        if (go_active) begin
+          lk_ctrl_req <= 1'b0;
+        end else if (!lk_ctrl_req && !quiet) begin
           if (answer_due) begin
             answer_due      <= 1'b0;
             lk_ctrl_req     <= 1'b1;
@@ -476,8 +488,10 @@ module pal_lnk (
       else if (go_retrain && retrain_count != COUNT_MAX)
         retrain_count <= retrain_count_inc[PAL_THRESH_W-1:0];
 
-      // Count rewinds since the last ack progress
-      if (rp_ack_progress || flush_now) rewind_count <= {PAL_THRESH_W{1'b0}};
+      // Count rewinds since the last ack progress or entry to RETRAIN, as
+      // the replay controller does and a cycle later
+      if (lk_flush || lk_retrain_start) rewind_count <= {PAL_THRESH_W{1'b0}};
+      else if (rp_ack_progress) rewind_count <= {{(PAL_THRESH_W - 1) {1'b0}}, rp_rewind};
       else if (rp_rewind && rewind_count != COUNT_MAX) rewind_count <= rewind_count + 1'b1;
     end
   end
@@ -505,6 +519,7 @@ module pal_lnk (
       .lk_peer_known         (peer_known),
       .lk_evt_failed         (evt_failed),
       .lk_evt_retrain        (evt_retrain),
+      .lk_evt_link_down      (evt_link_down),
       .lk_evt_peer_init      (evt_peer_init),
       .lk_init_entry         (init_entry),
       .rc_crc_err            (rc_crc_err),

@@ -23,6 +23,7 @@ module pal_lnk_regs (
     lk_peer_known,
     lk_evt_failed,
     lk_evt_retrain,
+    lk_evt_link_down,
     lk_evt_peer_init,
     lk_init_entry,
     rc_crc_err,
@@ -91,6 +92,7 @@ module pal_lnk_regs (
   // Link events
   input wire lk_evt_failed;
   input wire lk_evt_retrain;
+  input wire lk_evt_link_down;
   input wire lk_evt_peer_init;
   input wire lk_init_entry;
 
@@ -444,7 +446,7 @@ module pal_lnk_regs (
   wire [PAL_IRQ_W-1:0] irq_clear;
 
   assign irq_set[PAL_IRQ_FAILED_BIT] = lk_evt_failed;
-  assign irq_set[PAL_IRQ_LINK_DOWN_BIT] = lk_evt_retrain;
+  assign irq_set[PAL_IRQ_LINK_DOWN_BIT] = lk_evt_link_down;
   assign irq_set[PAL_IRQ_PEER_INIT_BIT] = lk_evt_peer_init;
   assign irq_set[PAL_IRQ_CREDIT_ERR_BIT] = adm_credit_err;
   assign irq_set[PAL_IRQ_LOST_BIT] = pk_lost || (rp_lost_cnt != {LOST_W{1'b0}});

@@ -275,6 +275,30 @@ module tb;
     end
   end
 
+  // Replay controller stand-in: hold STATUS.FLUSH for flush_busy_cycles
+  // after each flush, when set
+  int flush_busy_cycles = 0;
+  int flush_left[2] = '{0, 0};
+
+  for (genvar s = 0; s < 2; s++) begin : flush_walk
+    always @(posedge clk) begin
+      if (!rst_n[s] || flush_busy_cycles == 0) flush_left[s] = 0;
+      else if (flush[s]) flush_left[s] = flush_busy_cycles;
+      else if (flush_left[s] != 0) flush_left[s]--;
+      if (flush_busy_cycles != 0) rp_flush_busy[s] <= flush_left[s] != 0;
+    end
+  end
+
+  // Count INIT_ACK echoes that reach side A in INIT in the cycle in which
+  // its periodic INIT is due
+  int echo_at_periodic = 0;
+
+  always @(posedge clk) begin
+    if (rst_n[0] && state[0] == INIT && init_valid[0] && init_subtype[0] == SUB_INIT_ACK &&
+        init_echo[0] == side[0].u_dut.own_tag && side[0].u_dut.periodic_due && !ctrl_req[0])
+      echo_at_periodic++;
+  end
+
   // Deliver flits in arrival order, dropped while the far link is down
   for (genvar s = 0; s < 2; s++) begin : deliver
     always @(posedge clk) begin
@@ -466,6 +490,30 @@ module tb;
     check(!retrain_req[s], $sformatf("side %0d: phy_retrain_req did not fall on ack", s));
     wait_cycles(train_cycles);
     retrain_ack[s] = 0;
+    wait_cycles(2);
+    link_up[0] = 1;
+    link_up[1] = 1;
+  endtask
+
+  // Drive a retrain that both sides asked for
+  task automatic phy_retrain_both(input int train_cycles);
+    int n = 0;
+    while (!(retrain_req[0] && retrain_req[1]) && n < 200) begin
+      @(posedge clk);
+      #1;
+      n++;
+    end
+    check(retrain_req[0] && retrain_req[1], "no phy_retrain_req from both sides");
+    wait_cycles(2);
+    link_up[0] = 0;
+    link_up[1] = 0;
+    retrain_ack[0] = 1;
+    retrain_ack[1] = 1;
+    wait_cycles(2);
+    check(!retrain_req[0] && !retrain_req[1], "phy_retrain_req did not fall on ack");
+    wait_cycles(train_cycles);
+    retrain_ack[0] = 0;
+    retrain_ack[1] = 0;
     wait_cycles(2);
     link_up[0] = 1;
     link_up[1] = 1;
@@ -762,7 +810,8 @@ module tb;
     check(value[23:16] == 1, $sformatf("retrain count %0d after one retrain", value[23:16]));
     expect_reg(0, 12'h220, 1, "RETRAIN counter");
     expect_reg(1, 12'h220, 1, "far end RETRAIN counter");
-    expect_reg(0, 12'h008, 5'b00010, "IRQ_STATUS after retrain");
+    expect_reg(0, 12'h008, 5'b00000, "IRQ_STATUS at the requesting end after retrain");
+    expect_reg(1, 12'h008, 5'b00010, "IRQ_STATUS at the far end after retrain");
     rp_retrain_req[0]  = 0;
     rp_ack_progress[0] = 1;
     wait_cycles(1);
@@ -864,7 +913,7 @@ module tb;
     wait_state(0, FAILED, 20, "third retrain past a limit of 2");
     wait_cycles(2);
     check(!tx_en[0] && !retrain_req[0], "FAILED with transmit or request active");
-    expect_reg(0, 12'h008, 5'b00011, "IRQ_STATUS after FAILED by limit");
+    expect_reg(0, 12'h008, 5'b00001, "IRQ_STATUS after FAILED by limit");
     wait_cycles(20);
     check(state[0] == FAILED, "FAILED left without software");
 
@@ -896,7 +945,7 @@ module tb;
     check(state[0] == FAILED, "retrain without ack did not time out");
     check(n >= 299 && n <= 303, $sformatf("time-out after %0d cycles, expected about 300", n));
     wait_cycles(2);
-    expect_reg(0, 12'h008, 5'b00011, "IRQ_STATUS after time-out");
+    expect_reg(0, 12'h008, 5'b00001, "IRQ_STATUS after time-out");
     retrain_ack[0] = 1;
     wait_cycles(2);
     check(!retrain_req[0], "request not withdrawn on a late ack");
@@ -921,6 +970,173 @@ module tb;
     wait_cycles(60);
     expect_session("after reset of A");
     check(irq[1], "far end raised no peer INIT interrupt");
+
+    $display("lnk: STATUS.REWINDS restarts on entry to RETRAIN");
+    write_reg(0, 12'h008, 5'b11111);
+    rp_unacked[0] = 1;
+    repeat (3) pulse_event(0, 6);
+    read_reg(0, 12'h004, value);
+    check(value[15:8] == 3, $sformatf("REWINDS %0d after three rewinds", value[15:8]));
+    rp_retrain_req[0] = 1;
+    fork
+      phy_retrain(0, 10);
+      begin
+        n = 0;
+        while (!retrain_start[0] && n < 50) begin
+          wait_cycles(1);
+          n++;
+        end
+        rp_retrain_req[0] = 0;
+        wait_cycles(1);
+        read_reg(0, 12'h004, value);
+        check(value[2:0] == RETRAIN && value[15:8] == 0, $sformatf(
+              "STATUS %08h in RETRAIN, expected REWINDS 0", value));
+      end
+    join
+    wait_state(0, ACTIVE, 20, "relink after the rewind threshold");
+    wait_state(1, ACTIVE, 20, "far end relink");
+    read_reg(0, 12'h004, value);
+    check(value[15:8] == 0, $sformatf("REWINDS %0d after link-up", value[15:8]));
+    events[0][6] = 1;
+    rp_ack_progress[0] = 1;
+    wait_cycles(1);
+    events[0][6] = 0;
+    rp_ack_progress[0] = 0;
+    read_reg(0, 12'h004, value);
+    check(value[15:8] == 1, $sformatf("REWINDS %0d after a rewind with ack progress", value[15:8]));
+    rp_unacked[0] = 0;
+
+    $display("lnk: LINK_DOWN when both sides ask for the retrain");
+    write_reg(0, 12'h008, 5'b11111);
+    write_reg(1, 12'h008, 5'b11111);
+    fork
+      write_reg(0, 12'h000, 2);
+      write_reg(1, 12'h000, 2);
+    join
+    phy_retrain_both(10);
+    wait_state(0, ACTIVE, 20, "relink after a retrain from both sides");
+    wait_state(1, ACTIVE, 20, "relink after a retrain from both sides");
+    expect_reg(0, 12'h008, 5'b00000, "IRQ_STATUS at A after a retrain from both sides");
+    expect_reg(1, 12'h008, 5'b00000, "IRQ_STATUS at B after a retrain from both sides");
+
+    $display("lnk: LINK_DOWN when the far side's stop waits for its packer");
+    tx_idle[1] = 0;
+    write_reg(1, 12'h000, 2);
+    write_reg(0, 12'h000, 2);
+    check(state[1] == ACTIVE && !tx_en[1], "far side's requested stop not held for its packer");
+    phy_retrain(0, 10);
+    tx_idle[1] = 1;
+    wait_state(0, ACTIVE, 20, "relink after a retrain during a held stop");
+    wait_state(1, ACTIVE, 20, "relink after a retrain during a held stop");
+    expect_reg(0, 12'h008, 5'b00000, "IRQ_STATUS at A after a retrain during a held stop");
+    expect_reg(1, 12'h008, 5'b00000, "IRQ_STATUS at B after a retrain during a held stop");
+
+    $display("lnk: LINK_DOWN on a link fall in INIT");
+    write_reg(0, 12'h008, 5'b11111);
+    write_reg(1, 12'h008, 5'b11111);
+    fork
+      write_reg(0, 12'h000, 1);
+      write_reg(1, 12'h000, 1);
+    join
+    wait_cycles(3);
+    check(state[0] == INIT && state[1] == INIT, "both sides not in INIT after re-init");
+    link_up[0] = 0;
+    link_up[1] = 0;
+    wait_cycles(3);
+    check(state[0] == DOWN && state[1] == DOWN, "link fall in INIT did not enter DOWN");
+    expect_reg(0, 12'h008, 5'b00010, "IRQ_STATUS at A after a fall in INIT");
+    expect_reg(1, 12'h008, 5'b00010, "IRQ_STATUS at B after a fall in INIT");
+    bring_up("after a fall in INIT");
+
+    $display("lnk: software re-init during its own flush");
+    flush_busy_cycles = 60;
+    read_reg(0, 12'h030, value_b);
+    flushes = 0;
+    fork
+      begin
+        write_reg(0, 12'h000, 1);
+        wait_cycles(3);
+        read_reg(0, 12'h004, value);
+        check(value[6], "STATUS.FLUSH low during the flush");
+        write_reg(0, 12'h000, 1);
+        read_reg(0, 12'h004, value);
+        check(value[6], "STATUS.FLUSH low after a re-init during the flush");
+      end
+      begin
+        repeat (40) begin
+          @(posedge clk);
+          if (flush[0]) flushes++;
+        end
+      end
+    join
+    check(flushes == 1, $sformatf("re-init during a flush gave %0d flushes", flushes));
+    read_reg(0, 12'h030, value);
+    check(value[9:0] == value_b[9:0] + 10'd1, $sformatf(
+          "own tag %0d after two writes of REINIT, expected %0d", value[9:0], value_b[9:0] + 10'd1
+          ));
+    wait_state(0, ACTIVE, 400, "after a re-init during a flush");
+    wait_state(1, ACTIVE, 400, "far end after a re-init during a flush");
+    wait_cycles(60);
+    expect_session("after a re-init during a flush");
+
+    $display("lnk: software re-init during a flush started by the peer");
+    write_reg(1, 12'h000, 1);
+    n = 0;
+    while (!flush[0] && n < 100) begin
+      wait_cycles(1);
+      n++;
+    end
+    check(flush[0], "peer INIT gave no flush");
+    read_reg(0, 12'h030, value_b);
+    flushes = 0;
+    fork
+      write_reg(0, 12'h000, 1);
+      begin
+        repeat (20) begin
+          @(posedge clk);
+          if (flush[0]) flushes++;
+        end
+      end
+    join
+    check(flushes == 0, $sformatf("re-init during a peer's flush gave %0d flushes", flushes));
+    read_reg(0, 12'h030, value);
+    check(value[9:0] == value_b[9:0], $sformatf(
+          "own tag %0d after a re-init during a flush, expected %0d", value[9:0], value_b[9:0]));
+    wait_state(0, ACTIVE, 400, "after a re-init during a peer's flush");
+    wait_state(1, ACTIVE, 400, "far end after a re-init during a peer's flush");
+    wait_cycles(60);
+    expect_session("after a re-init during a peer's flush");
+    flush_busy_cycles = 0;
+    rp_flush_busy[0]  = 0;
+    rp_flush_busy[1]  = 0;
+
+    // Answer side A's INIT around the cycle of its next periodic INIT, with
+    // side B held in reset so that only these flits reach A
+    $display("lnk: INIT_ACK echo in the cycle of a periodic INIT");
+    rst_n[1] = 0;
+    for (int offset = -2; offset <= 2; offset++) begin : echo_trial
+      flit_t f;
+      write_reg(0, 12'h000, 1);
+      n = 0;
+      while (!(ctrl_req[0] && ctrl_subtype[0] == SUB_INIT) && n < 50) begin
+        wait_cycles(1);
+        n++;
+      end
+      check(state[0] == INIT && ctrl_req[0], "no INIT request after re-init");
+      f.at = cycle + 30 + offset;
+      f.subtype = SUB_INIT_ACK;
+      f.tag = 10'h155;
+      f.echo = ctrl_tag[0];
+      f.active = 0;
+      channel[1].push_back(f);
+      wait_state(0, ACTIVE, 60, $sformatf("echo at offset %0d", offset));
+      repeat (40) begin
+        check(!(ctrl_req[0] && ctrl_subtype[0] == SUB_INIT), $sformatf(
+              "INIT requested in ACTIVE, echo at offset %0d", offset));
+        wait_cycles(1);
+      end
+    end
+    check(echo_at_periodic != 0, "no echo arrived in the cycle of a periodic INIT");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lnk: FAIL");
