@@ -376,6 +376,7 @@ Link control (``pal_lnk``) to the other units
        pointer to the oldest unacked flit and presents that descriptor, so
        the packer can fetch its cells while the link is down. It has done so
        already in the cycle of a link fall, from ``phy_link_up`` in ACTIVE.
+       The pulse also restarts the rewind count.
        The packer does not use this pulse. It sees the entry in
        ``lk_state``.
    * - ``lk_relink``
@@ -385,7 +386,8 @@ Link control (``pal_lnk``) to the other units
        ``lk_ctrl_echo``, ``lk_ctrl_active``
      - Request for one INIT or INIT_ACK control flit, held until
        ``pk_ctrl_done``. It wins the next flit boundary over every other
-       flit.
+       flit. A periodic INIT or INIT_ACK that is still waiting is withdrawn
+       on entry to ACTIVE.
    * - ``lk_cfg_*``
      - Register values. ``lk_cfg_rx_alloc`` and ``lk_cfg_credit_limit`` are
        the copies sampled on entry to INIT; all others follow the registers.
@@ -458,7 +460,7 @@ Packer and replay controller (``pal_rpl``)
    * - ``rp_unacked``, ``rp_ack_progress``, ``rp_retrain_req``
      - Some flit is unacked; an ack freed at least one descriptor (pulse);
        rewinds since the last ack progress exceed the replay threshold
-       (level, cleared by ack progress or a flush).
+       (level, cleared by ack progress, a flush or entry to RETRAIN).
    * - ``rp_rewind``, ``rp_timer_replay``, ``rp_lost_cnt``
      - Counter events: a rewind by NAK or timer, a rewind by the timer, and
        cells freed as lost by a flush in this cycle.

@@ -1196,7 +1196,8 @@ these events:
    * - 1
      - LINK_DOWN
      - ``phy_link_up`` falls in INIT or ACTIVE without a retrain request
-       from this bridge.
+       from this bridge. A request whose stop still waits for the flit on
+       the wire counts as one.
    * - 2
      - PEER_INIT
      - An INIT arrives in ACTIVE (the peer was reset or re-inited).
