@@ -18,6 +18,7 @@ class pal_die_driver;
   int gap_left[PAL_CLASSES];
   int budget[PAL_CLASSES];
   int next_id;
+  int first_class;
   bit stop;
   int packets_started;
 
@@ -34,6 +35,7 @@ class pal_die_driver;
     this.rst = rst;
     traffic = new();
     sink = new();
+    first_class = PAL_LOSSLESS;
     foreach (index[c]) begin
       index[c] = -1;
       budget[c] = -1;
@@ -134,10 +136,11 @@ class pal_die_driver;
       end else busy = 1;
     end
 
-    // Next beat; the first cycle after a reset gets a best-effort beat
+    // Next beat; the first cycle after a reset gets a beat of first_class,
+    // best-effort unless a test asks otherwise
     if (!busy) begin
       vif.s_tvalid <= 0;
-      if (rst.releasing && rst.first_access) present(PAL_LOSSLESS);
+      if (rst.releasing && rst.first_access) present(first_class);
       else if (!rst.releasing) begin
         foreach (credit[c]) if (wants(c)) candidates.push_back(c);
         if (candidates.size() > 0) present(candidates[$urandom_range(candidates.size()-1)]);

@@ -10,8 +10,10 @@ class pal_phy_channel;
   pal_env env;
   virtual pal_phy_if vif[SIDES];
 
-  // Delay line per direction, indexed by the sending side
+  // Delay line per direction, indexed by the sending side, and the delay
+  // each direction is moving to
   beat_t chan[SIDES][$];
+  int delay[SIDES];
   int tx_count[SIDES];
   raw_t tx_raw[SIDES];
   int rx_count[SIDES];
@@ -58,6 +60,18 @@ class pal_phy_channel;
   int echoes_since_reset[SIDES][$];
   int stale_handshakes;
 
+  // Whether a side has sent a flit that only ACTIVE sends (a normal flit or
+  // an active INIT_ACK) since the model last saw it outside ACTIVE, and the
+  // INIT flits it sent after one
+  bit active_sent[SIDES];
+  int init_after_active[SIDES];
+
+  // Credit entries of the normal flits each side sent, when logged
+  bit log_totals[SIDES];
+  longint total_cycle[SIDES][$];
+  int total_class[SIDES][$];
+  int total_value[SIDES][$];
+
   // Last data beat into B and its cycle, for the latency figure
   longint rx_data_end_cycle;
   int rx_beat_index;
@@ -69,6 +83,7 @@ class pal_phy_channel;
     train_time = 200;
     foreach (profile[d]) begin
       profile[d] = new();
+      delay[d] = CHAN_DELAY;
       for (int k = 0; k < CHAN_DELAY - 1; k++) begin
         beat_t idle;
         idle.valid = 0;
@@ -96,6 +111,29 @@ class pal_phy_channel;
   // Forget the INIT_ACK echoes that reached a side
   function void forget_echoes(int side);
     echoes_since_reset[side].delete();
+  endfunction
+
+  // Move one direction to a new delay. The line grows by an idle beat
+  // ahead of a flit start and shrinks by dropping an idle beat, so no flit
+  // is cut on the way.
+  function void set_delay(int side, int cycles);
+    delay[side] = cycles;
+  endfunction
+
+  function void adjust_delay(int d);
+    if (chan[d].size() > delay[d]) begin
+      for (int i = 0; i < chan[d].size(); i++)
+      if (!chan[d][i].valid) begin
+        chan[d].delete(i);
+        break;
+      end
+    end else if (chan[d].size() < delay[d] && (!chan[d][0].valid || chan[d][0].start)) begin
+      beat_t idle;
+      idle.valid = 0;
+      idle.start = 0;
+      idle.data  = 0;
+      chan[d].push_front(idle);
+    end
   endfunction
 
   function bit pending(int side);
@@ -380,12 +418,20 @@ class pal_phy_channel;
       if (f.is_init()) begin
         init_sent[d]++;
         init_tag[d] = f.seq;
+        if (model.state != M_ACTIVE) active_sent[d] = 0;
+        if (f.cls == PAL_CTRL_INIT && active_sent[d]) begin
+          init_after_active[d]++;
+          env.fail($sformatf("%s sends INIT after a flit that only ACTIVE sends", env.side_name[d]));
+        end
         if (f.cls == PAL_CTRL_INIT_ACK) begin
           if (f.cred[0][PAL_INIT_ACTIVE_BIT]) active_acks[d]++;
           ack_flight[d].push_back({f.cred[1], f.cred[0], f.header()});
           ack_fresh[d].push_back(tag_heard[d].exists(f.ack));
         end
       end
+      if (model.state != M_ACTIVE) active_sent[d] = 0;
+      else if (f.is_normal() || (f.cls == PAL_CTRL_INIT_ACK && f.cred[0][PAL_INIT_ACTIVE_BIT]))
+        active_sent[d] = 1;
       if (!f.is_ctrl() && f.seq == 10'd1023) env.cov.hit(CP_SEQ_WRAP);
       if (model.rewinds != rewinds_before) env.cov.hit(CP_REWIND);
       if (model.rewinds_at_wrap != wraps_before) env.cov.hit(CP_REWIND_AT_WRAP);
@@ -395,6 +441,11 @@ class pal_phy_channel;
         if (f.cred_valid(k)) begin
           last_total[d][f.cred_class(k)] = f.cred_total(k);
           last_total_known[d][f.cred_class(k)] = 1;
+          if (log_totals[d]) begin
+            total_cycle[d].push_back(env.now() - (PAL_FLIT_BEATS - 1));
+            total_class[d].push_back(f.cred_class(k));
+            total_value[d].push_back(f.cred_total(k));
+          end
         end
       end
       n = chan[d].size();
@@ -407,6 +458,7 @@ class pal_phy_channel;
 
     // Delay line; beats in flight are lost while the link is down
     if (!up) for (int i = 0; i < chan[d].size(); i++) chan[d][i].valid = 0;
+    adjust_delay(d);
     out = chan[d].pop_front();
     vif[r].rx_valid <= out.valid && vif[r].link_up;
     vif[r].rx_start <= out.valid && out.start;
