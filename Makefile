@@ -22,7 +22,8 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              init_xoff_hang retrain_one_way dup_class_mismatch oversize credit_err \
              lost_cells failed regs random_init model_m1_link_drop model_m2_reset_reuse \
              model_m3_dup_ack model_m4_late_ack goodput_one_class goodput_one_class_be \
-             xoff_one_class
+             xoff_one_class rewinds_retrain credit_first_edge link_down_irq init_in_active \
+             flush_ack_range reinit_in_flush coal_due
 
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1

@@ -356,6 +356,8 @@ Checks that are always on
 * A bridge in INIT never completes its handshake on an INIT_ACK whose echo
   the peer sent before it had heard that tag from the bridge since the
   bridge's last reset.
+* No bridge sends an INIT after a normal flit or an active INIT_ACK of the
+  same ACTIVE spell.
 
 Tests
 -----
@@ -575,6 +577,56 @@ Tests
      - The bound checkers stay silent, among them ``a_read_held`` on every
        read of the transmit store. Every lossless cell is delivered once,
        counters as in ``smoke``.
+   * - ``rewinds_retrain``
+     - A with REPLAY_TIMER 80 and REPLAY_THRESH 2 sends class 2 cells, and
+       every normal flit from B is dropped. Training takes 10 cycles.
+     - STATUS.REWINDS of A reads 0 after the first retrain. The second
+       retrain comes after exactly REPLAY_THRESH + 1 further rewinds in
+       REWIND, and no earlier than that many REPLAY_TIMER periods after
+       link-up.
+   * - ``credit_first_edge``
+     - Link down. A one-cell class 1 packet is offered at A from the first
+       edge after a reset, and it transfers before the first class 1
+       credit is sampled.
+     - CREDIT_ERR equals the beats the die monitor saw taken without an
+       outstanding credit (one), IRQ_STATUS.CREDIT_ERR is set, and every
+       lossless class holds exactly CREDIT_CAP (64) credits 600 cycles
+       later.
+   * - ``link_down_irq``
+     - IRQ_ENABLE 0x1F on an idle link. Software retrains by A, by B and
+       by both in one cycle, with training of 1, 10 and 40 cycles. Then
+       both bridges restarted with a 40-cycle channel, and the link dropped
+       for 30 cycles while both are in INIT.
+     - After a retrain, IRQ_STATUS.LINK_DOWN is set only at a bridge that
+       did not request it. After the fall in INIT it is set at both.
+   * - ``init_in_active``
+     - Both directions at 60% load. Forty software re-inits of A, each
+       after one-way delays of 15 to 17 cycles are drawn for each
+       direction.
+     - ``a_ctrl_init_only_in_init`` holds, A sends no INIT after a flit
+       that only ACTIVE sends, and both bridges return to ACTIVE with
+       matching TAGS after each re-init.
+   * - ``flush_ack_range``
+     - A 13-cycle channel, both directions at 60% load. A is reset for
+       100 cycles, so that B's flush of 96 unacked flits still runs when
+       the handshake completes.
+     - STATUS of B reads FLUSH and ACTIVE together at least once. B's
+       HDR_ERR and NAK_SENT do not change and A's REWIND stays 0. HDR_ERR
+       equals the model's.
+   * - ``reinit_in_flush``
+     - A's window filled by dropping B's normal flits, then a software
+       re-init of A. Later the same with a software re-init of B, so that
+       A flushes on B's INIT. Each time CTRL.REINIT of A is written again
+       once STATUS.FLUSH of A reads 1.
+     - STATUS.FLUSH still reads 1 after the second write, TAGS.OWN of A
+       grows by exactly one, and the INITs carry the tags the model
+       expects.
+   * - ``coal_due``
+     - B idle but for control flits. One cell in each of classes 0 to 3
+       is held at B by XOFF, then the four classes are released within
+       six cycles. COAL_BOUND of B is 39, 48 and 64 in turn.
+     - Each new released total leaves in a flit of B within COAL_BOUND +
+       12 cycles of the egress beat of its cell.
 
 Egress cases of the receive buffer unit test
 --------------------------------------------

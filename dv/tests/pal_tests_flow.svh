@@ -358,3 +358,182 @@ class pal_test_credit_err extends pal_test_base;
     check_counters(1);
   endtask
 endclass
+
+// A one-cell class 1 packet offered from the first edge after reset,
+// before the bridge has issued any class 1 credit
+class pal_test_credit_first_edge extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    needs_link = 0;
+    need = '{CP_CREDIT_ERR, CP_RESET_FIRST_CYCLE};
+  endfunction
+
+  virtual task body();
+    int value;
+    int taken;
+    bit [31:0] data;
+    pal_die_monitor mon_a;
+    mon_a = env.mon[0];
+    load(0, 0);
+    load(1, 0);
+    load_class(0, 1, 0, 1);
+    env.drv[0].first_class = 1;
+    reset_side(0, 20, 1);
+    cycles(600);
+    env.drv[0].first_class = PAL_LOSSLESS;
+    taken = mon_a.uncredited_taken[1];
+    progress($sformatf(
+             "class 1 beat taken %0d cycles after the reset ended, %0d taken without credit",
+             mon_a.ingress_cycle - env.rst[0].release_cycle,
+             taken
+             ));
+    if (mon_a.ingress_beats != 1) fail($sformatf("A took %0d beats, expected 1", mon_a.ingress_beats));
+    if (taken != 1) fail("the class 1 beat was not taken ahead of the first class 1 credit");
+
+    // CREDIT_ERR and its interrupt bit, against the credits the die had
+    env.apb[0].read_counter(PAL_CNT_CREDIT_ERR, value);
+    env.apb[0].read(PAL_REG_IRQ_STATUS, data);
+    progress($sformatf("A CREDIT_ERR %0d, IRQ_STATUS %02h, expected %0d", value, data, taken));
+    if (value != taken) fail($sformatf("A CREDIT_ERR %0d, expected %0d", value, taken));
+    if (data[PAL_IRQ_CREDIT_ERR_BIT] != (taken > 0))
+      fail($sformatf("A IRQ_STATUS.CREDIT_ERR %0d, expected %0d", data[PAL_IRQ_CREDIT_ERR_BIT],
+                     taken > 0));
+
+    // Every lossless class holds exactly CREDIT_CAP credits at the die
+    for (int c = 0; c < PAL_LOSSLESS; c++) begin
+      if (c == 1)
+        progress($sformatf(
+                 "class 1: %0d credits outstanding at the die, cap %0d",
+                 mon_a.outstanding[c],
+                 PAL_RST_CREDIT_CAP
+                 ));
+      if (mon_a.outstanding[c] != PAL_RST_CREDIT_CAP)
+        fail($sformatf(
+             "class %0d: %0d credits outstanding at the die, expected CREDIT_CAP %0d",
+             c,
+             mon_a.outstanding[c],
+             PAL_RST_CREDIT_CAP
+             ));
+    end
+    bring_up();
+    drain();
+  endtask
+endclass
+
+// Four released totals of B change within six cycles on a link idle but
+// for control flits, for three values of COAL_BOUND
+class pal_test_coal_due extends pal_test_base;
+  localparam int CLASSES = 4;
+
+  function new(string name, pal_env env);
+    super.new(name, env);
+  endfunction
+
+  // Cycle of B's first flit that carries a class total of at least a value,
+  // from a cycle on; -1 when none did
+  function longint carried(int cls, int total, longint from);
+    pal_phy_channel chan;
+    chan = env.chan;
+    for (int i = 0; i < chan.total_cycle[1].size(); i++)
+    if (chan.total_cycle[1][i] >= from && chan.total_class[1][i] == cls &&
+        PAL_TOTAL_W'(chan.total_value[1][i] - total) < 2048)
+      return chan.total_cycle[1][i];
+    return -1;
+  endfunction
+
+  task one_round(int bound);
+    longint freed[CLASSES];
+    int total[CLASSES];
+    longint start;
+    longint released;
+    longint sent;
+    int worst;
+    if (!env.regs[1].randomize() with {coal_bound == bound;})
+      fail("registers of B failed to randomize");
+    env.apply_regs(1);
+
+    // Hold one cell of each class at B's egress
+    xoff(1, 8'h0F);
+    for (int c = 0; c < CLASSES; c++) begin
+      env.drv[0].allow_packets(c, 1);
+      load_class(0, c, 100, 1);
+    end
+    start = now();
+    while (now() - start < 2000 && !(env.model[1].acc_cell[0].size() > 0 &&
+           env.model[1].acc_cell[1].size() > 0 && env.model[1].acc_cell[2].size() > 0 &&
+           env.model[1].acc_cell[3].size() > 0))
+      cycles(1);
+    for (int c = 0; c < CLASSES; c++) load_class(0, c, 0, 1);
+    cycles(400);
+
+    // Release the four classes within six cycles and note each egress beat
+    env.chan.total_cycle[1].delete();
+    env.chan.total_class[1].delete();
+    env.chan.total_value[1].delete();
+    env.chan.log_totals[1] = 1;
+    released = now();
+    for (int c = 0; c < CLASSES; c++) begin
+      freed[c] = -1;
+      total[c] = env.model[1].delivered[c] + 1;
+    end
+    fork
+      for (int c = 0; c < CLASSES; c++) begin
+        xoff_class(1, c, 0);
+        cycles(2);
+      end
+      begin
+        start = now();
+        while (now() - start < 200) begin
+          for (int c = 0; c < CLASSES; c++)
+          if (freed[c] < 0 && env.model[1].delivered[c] == total[c]) freed[c] = now();
+          cycles(1);
+        end
+      end
+    join
+    cycles(4 * (bound + COAL_LATENCY_MAX));
+    env.chan.log_totals[1] = 0;
+
+    // Each new total in a flit of B within COAL_BOUND plus 12 cycles
+    worst = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (freed[c] < 0) begin
+        fail($sformatf("COAL_BOUND %0d: class %0d cell never left B", bound, c));
+        continue;
+      end
+      sent = carried(c, total[c], released);
+      progress($sformatf(
+               "COAL_BOUND %0d: class %0d total %0d, cell left at %0d, total sent at %0d",
+               bound,
+               c,
+               total[c],
+               freed[c],
+               sent
+               ));
+      if (sent >= 0 && sent - freed[c] > worst) worst = int'(sent - freed[c]);
+      if (sent < 0 || sent - freed[c] > bound + COAL_LATENCY_MAX)
+        fail($sformatf(
+             "COAL_BOUND %0d: class %0d total %0d sent %0d cycles after its cell left (limit %0d)",
+             bound,
+             c,
+             total[c],
+             sent < 0 ? -1 : sent - freed[c],
+             bound + COAL_LATENCY_MAX
+             ));
+    end
+    progress($sformatf("COAL_BOUND %0d: last new total sent %0d cycles after its cell left (limit %0d)", bound, worst, bound + COAL_LATENCY_MAX));
+  endtask
+
+  virtual task body();
+    int bounds[3] = '{39, 48, 64};
+    load(0, 0);
+    load(1, 0);
+    cycles(200);
+    foreach (bounds[i]) begin
+      one_round(bounds[i]);
+      cycles(300);
+    end
+    if (!env.regs[1].randomize()) fail("registers of B failed to randomize");
+    env.apply_regs(1);
+    drain();
+  endtask
+endclass

@@ -489,3 +489,398 @@ class pal_test_failed extends pal_test_base;
     check_lost(0, 2 * PAL_NEW_CELLS + 1 + 2 * 5);
   endtask
 endclass
+
+// Retrain by the rewind threshold with every flit from B dropped, twice
+class pal_test_rewinds_retrain extends pal_test_base;
+  localparam int TIMER = 80;
+  localparam int THRESH = 2;
+
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_RETRAIN, CP_TIMER_REPLAY};
+  endfunction
+
+  // Wait for the next retrain of the PHY and for link-up after it
+  task wait_retrain(int retrains_seen, int limit, output longint start);
+    longint mark;
+    mark = now();
+    while (env.chan.retrains == retrains_seen && now() - mark < limit) cycles(1);
+    start = now();
+    if (env.chan.retrains == retrains_seen) begin
+      fail($sformatf("no retrain within %0d cycles", limit));
+      return;
+    end
+    while (env.chan.training) cycles(1);
+  endtask
+
+  virtual task body();
+    bit [31:0] status;
+    int rewind_up;
+    int rewind_next;
+    int timer_count;
+    longint first;
+    longint second;
+    longint linkup;
+    if (!env.regs[0].randomize() with {
+          replay_timer == TIMER;
+          replay_thresh == THRESH;
+        })
+      fail("registers of A failed to randomize");
+    env.apply_regs(0);
+    env.chan.train_time = 10;
+    load(0, 0);
+    load_class(0, 2, 60, 4);
+    load(1, 0);
+    cycles(500);
+
+    // Three timer rewinds without an ack exceed the threshold
+    progress("dropping every normal flit from B, so A sees no ack");
+    void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
+    wait_retrain(0, 20 * TIMER, first);
+    linkup = env.chan.linkup_cycle;
+    env.apb[0].read(PAL_REG_STATUS, status);
+    env.apb[0].read_counter(PAL_CNT_REWIND, rewind_up);
+    progress($sformatf(
+             "first retrain at %0d, link up at %0d, A STATUS %08h (REWINDS %0d)",
+             first,
+             linkup,
+             status,
+             status[PAL_STATUS_REWINDS_LSB+:8]
+             ));
+    if (status[PAL_STATUS_REWINDS_LSB+:8] != 0)
+      fail($sformatf(
+           "A STATUS.REWINDS %0d after the retrain, expected 0",
+           status[PAL_STATUS_REWINDS_LSB+:8]
+           ));
+
+    // The next request needs REPLAY_THRESH + 1 further rewinds
+    wait_retrain(1, 20 * TIMER, second);
+    env.apb[0].read_counter(PAL_CNT_REWIND, rewind_next);
+    progress($sformatf(
+             "second retrain %0d cycles after link-up, after %0d further rewinds (expected %0d)",
+             second - linkup,
+             rewind_next - rewind_up,
+             THRESH + 1
+             ));
+    if (rewind_next - rewind_up != THRESH + 1)
+      fail($sformatf(
+           "A requested a retrain after %0d rewinds since link-up, expected %0d",
+           rewind_next - rewind_up,
+           THRESH + 1
+           ));
+    if (second - linkup < (THRESH + 1) * TIMER)
+      fail($sformatf(
+           "A requested a retrain %0d cycles after link-up, before %0d timer rewinds could pass",
+           second - linkup,
+           THRESH + 1
+           ));
+    env.apb[0].read_counter(PAL_CNT_TIMER_REPLAY, timer_count);
+    if (timer_count > 0) env.cov.hit(CP_TIMER_REPLAY);
+
+    // Acks return and traffic drains
+    clear_damage(1);
+    wait_both_active();
+    if (!env.regs[0].randomize()) fail("registers of A failed to randomize");
+    env.apply_regs(0);
+    cycles(500);
+    drain();
+  endtask
+endclass
+
+// IRQ_STATUS.LINK_DOWN after software retrains by A, by B and by both, and
+// after a fall of the link while both bridges are in INIT
+class pal_test_link_down_irq extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    needs_link = 0;
+    need = '{CP_RETRAIN, CP_LINK_LOSS};
+  endfunction
+
+  // Clear every interrupt bit at both bridges
+  task clear_irq();
+    for (int s = 0; s < SIDES; s++) env.apb[s].write(PAL_REG_IRQ_STATUS, (1 << PAL_IRQ_W) - 1);
+  endtask
+
+  // LINK_DOWN of each bridge against the expected value
+  task check_link_down(string label, bit want[SIDES]);
+    bit [31:0] data;
+    for (int s = 0; s < SIDES; s++) begin
+      env.apb[s].read(PAL_REG_IRQ_STATUS, data);
+      progress($sformatf(
+               "%s: %s IRQ_STATUS %02h, LINK_DOWN expected %0d",
+               label,
+               env.side_name[s],
+               data,
+               want[s]
+               ));
+      if (data[PAL_IRQ_LINK_DOWN_BIT] != want[s])
+        fail($sformatf(
+             "%s: %s IRQ_STATUS.LINK_DOWN %0d, expected %0d",
+             label,
+             env.side_name[s],
+             data[PAL_IRQ_LINK_DOWN_BIT],
+             want[s]
+             ));
+    end
+  endtask
+
+  // Retrain requested by software at A, B or both (2) in one cycle
+  task one_retrain(int who, int length);
+    string label;
+    bit want[SIDES];
+    int retrains_seen;
+    label = $sformatf(
+        "retrain by %s, training %0d", who == 2 ? "A and B" : env.side_name[who], length);
+    clear_irq();
+    env.chan.train_time = length;
+    retrains_seen = env.chan.retrains;
+    fork
+      if (who != 1) env.apb[0].write(PAL_REG_CTRL, 1 << PAL_CTRL_RETRAIN_BIT);
+      if (who != 0) env.apb[1].write(PAL_REG_CTRL, 1 << PAL_CTRL_RETRAIN_BIT);
+    join
+    while (env.chan.retrains == retrains_seen) cycles(1);
+    while (env.chan.training) cycles(1);
+    wait_both_active();
+    want[0] = (who == 1);
+    want[1] = (who == 0);
+    check_link_down(label, want);
+  endtask
+
+  virtual task body();
+    int lengths[3] = '{1, 10, 40};
+    int state[SIDES];
+    bit want[SIDES];
+    for (int s = 0; s < SIDES; s++) begin
+      if (!env.regs[s].randomize() with {irq_enable == (1 << PAL_IRQ_W) - 1;})
+        fail("registers failed to randomize");
+      env.apply_regs(s);
+    end
+
+    // Retrains on an idle link, so that both requests of a joint retrain
+    // rise in the same cycle
+    bring_up();
+    for (int who = 0; who < 3; who++) foreach (lengths[i]) one_retrain(who, lengths[i]);
+
+    // A fall in INIT, with a channel of 40 cycles so the handshake is slow
+    progress("restarting both bridges with a 40-cycle channel");
+    env.chan.set_link(0);
+    for (int s = 0; s < SIDES; s++) env.chan.set_delay(s, 40);
+    fork
+      reset_side(0, 20, 0);
+      reset_side(1, 20, 0);
+    join
+    for (int s = 0; s < SIDES; s++) begin
+      if (!env.regs[s].randomize() with {irq_enable == (1 << PAL_IRQ_W) - 1;})
+        fail("registers failed to randomize");
+      env.apply_regs(s);
+    end
+    cycles(100);
+    env.chan.set_link(1);
+    wait_model_state(0, M_INIT, 400);
+    wait_model_state(1, M_INIT, 400);
+    cycles(20);
+    for (int s = 0; s < SIDES; s++) env.apb[s].link_state(state[s]);
+    progress($sformatf("A in state %0d, B in state %0d; dropping the link", state[0], state[1]));
+    if (state[0] != PAL_LK_INIT || state[1] != PAL_LK_INIT)
+      fail("the bridges were not both in INIT when the link fell");
+    env.chan.link_loss(30);
+    want = '{1, 1};
+    check_link_down("link fall in INIT", want);
+    wait_both_active();
+    for (int s = 0; s < SIDES; s++) env.chan.set_delay(s, CHAN_DELAY);
+    load(0, 30, 4);
+    load(1, 30, 4);
+    cycles(1000);
+    drain();
+  endtask
+endclass
+
+// Forty software re-inits of A under traffic, with one-way delays of 15 to
+// 17 cycles drawn before each, so that B's INIT_ACK meets A's INIT slot
+class pal_test_init_in_active extends pal_test_base;
+  localparam int REINITS = 40;
+
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_PEER_FLUSH};
+  endfunction
+
+  virtual task body();
+    int strays;
+    load(0, 60, 4);
+    load(1, 60, 4);
+    cycles(1000);
+    for (int k = 0; k < REINITS; k++) begin
+      int delay_ab;
+      int delay_ba;
+      delay_ab = 15 + $urandom_range(2);
+      delay_ba = 15 + $urandom_range(2);
+      env.chan.set_delay(0, delay_ab);
+      env.chan.set_delay(1, delay_ba);
+      cycles(100 + $urandom_range(31));
+      strays = env.chan.init_after_active[0];
+      sw_reinit(0);
+      wait_both_active(HANDSHAKE_MAX + 400);
+      cycles(200);
+      if (env.chan.init_after_active[0] != strays)
+        fail($sformatf("re-init %0d (delays %0d and %0d): A sent INIT in ACTIVE", k, delay_ab,
+                       delay_ba));
+    end
+    progress($sformatf("%0d re-inits of A, both bridges ACTIVE after each", REINITS));
+    for (int s = 0; s < SIDES; s++) env.chan.set_delay(s, CHAN_DELAY);
+    check_tags();
+    drain();
+  endtask
+endclass
+
+// A reset for 100 cycles under load with a 13-cycle channel, so that the
+// handshake completes while B's flush still runs
+class pal_test_flush_ack_range extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    needs_link = 0;
+    need = '{CP_PEER_FLUSH};
+  endfunction
+
+  virtual task body();
+    bit [31:0] status;
+    int naks_before;
+    int naks_after;
+    int hdr_before;
+    int hdr_after;
+    int rewinds;
+    int polls;
+    bit active_in_flush;
+    for (int s = 0; s < SIDES; s++) env.chan.set_delay(s, 13);
+    cycles(20);
+    bring_up();
+    load(0, 60, 4);
+    load(1, 60, 4);
+    cycles(2000);
+    env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_before);
+    env.apb[1].read_counter(PAL_CNT_HDR_ERR, hdr_before);
+    reset_side(0, 100, 0);
+
+    // Watch B's flush from A's INIT on
+    while (env.model[1].state == M_ACTIVE) cycles(1);
+    polls = 0;
+    active_in_flush = 0;
+    do begin
+      env.apb[1].read(PAL_REG_STATUS, status);
+      polls++;
+      if (status[PAL_STATUS_FLUSH_BIT] && status[PAL_STATUS_STATE_LSB+:3] == PAL_LK_ACTIVE)
+        active_in_flush = 1;
+    end while ((status[PAL_STATUS_FLUSH_BIT] || polls < 3) && polls < 200);
+    progress($sformatf(
+             "B's flush ended after %0d status reads, B ACTIVE during it: %0d",
+             polls,
+             active_in_flush
+             ));
+    if (!active_in_flush) fail("the handshake did not complete while B's flush ran");
+    wait_both_active();
+    cycles(500);
+
+    // The new session's flits pass B's checks
+    env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_after);
+    env.apb[1].read_counter(PAL_CNT_HDR_ERR, hdr_after);
+    env.apb[0].read_counter(PAL_CNT_REWIND, rewinds);
+    progress($sformatf(
+             "B HDR_ERR %0d to %0d, NAK_SENT %0d to %0d; A REWIND %0d since its reset",
+             hdr_before,
+             hdr_after,
+             naks_before,
+             naks_after,
+             rewinds
+             ));
+    if (hdr_after != hdr_before) fail($sformatf("B counted %0d HDR_ERR", hdr_after - hdr_before));
+    if (naks_after != naks_before) fail($sformatf("B sent %0d NAKs", naks_after - naks_before));
+    if (rewinds != 0) fail($sformatf("A rewound %0d times", rewinds));
+    for (int s = 0; s < SIDES; s++) env.chan.set_delay(s, CHAN_DELAY);
+    drain();
+    check_counters(1, 0, 1);
+  endtask
+endclass
+
+// CTRL.REINIT written again while the flush of a software re-init runs,
+// and while the flush of a peer's INIT runs
+class pal_test_reinit_in_flush extends pal_test_base;
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_PEER_FLUSH};
+  endfunction
+
+  // Read TAGS.OWN of a side
+  task own_tag(int s, output int tag);
+    bit [31:0] data;
+    env.apb[s].read(PAL_REG_TAGS, data);
+    tag = data[PAL_TAG_W-1:0];
+  endtask
+
+  // Fill A's window, so that the next flush of A walks many descriptors
+  task hold_acks();
+    void'(inject(1, ERR_DROP, PICK_NORMAL, -1));
+    cycles(400);
+  endtask
+
+  // Write CTRL.REINIT of A while STATUS.FLUSH reads 1, then read FLUSH again
+  task reinit_during_flush(string label);
+    bit [31:0] status;
+    int reads;
+    reads = 0;
+    do begin
+      env.apb[0].read(PAL_REG_STATUS, status);
+      reads++;
+    end while (!status[PAL_STATUS_FLUSH_BIT] && reads < 10);
+    if (!status[PAL_STATUS_FLUSH_BIT]) begin
+      fail($sformatf("%s: STATUS.FLUSH of A never read 1 (STATUS %08h)", label, status));
+      return;
+    end
+    env.apb[0].write(PAL_REG_CTRL, 1 << PAL_CTRL_REINIT_BIT);
+    env.apb[0].read(PAL_REG_STATUS, status);
+    progress($sformatf("%s: CTRL.REINIT written during the flush, then STATUS %08h", label, status
+             ));
+    if (!status[PAL_STATUS_FLUSH_BIT])
+      fail($sformatf("%s: A's flush had ended when the write was read back", label));
+  endtask
+
+  task check_one_tag(string label, int tag_before);
+    int after;
+    wait_both_active();
+    cycles(200);
+    own_tag(0, after);
+    progress($sformatf("%s: A's own tag %0d before, %0d after", label, tag_before, after));
+    if (after != tag_before + 1)
+      fail($sformatf("%s: A's own tag went from %0d to %0d, expected one new tag", label, tag_before,
+                     after));
+    check_tags();
+  endtask
+
+  virtual task body();
+    int tag_before;
+    longint start;
+    load(0, 80, 4);
+    load(1, 60, 4);
+    cycles(1000);
+
+    // Software re-init, then a second write during its flush
+    hold_acks();
+    own_tag(0, tag_before);
+    sw_reinit(0);
+    reinit_during_flush("software re-init");
+    clear_damage(1);
+    check_one_tag("software re-init", tag_before);
+    cycles(1000);
+
+    // Re-init of B, so that A flushes on B's INIT, then a write at A
+    hold_acks();
+    own_tag(0, tag_before);
+    sw_reinit(1);
+    start = now();
+    while (env.model[0].state == M_ACTIVE && now() - start < 400) cycles(1);
+    reinit_during_flush("peer INIT");
+    clear_damage(1);
+    check_one_tag("peer INIT", tag_before);
+    cycles(1000);
+    drain();
+  endtask
+endclass

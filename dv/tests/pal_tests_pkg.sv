@@ -48,6 +48,13 @@ package pal_tests_pkg;
     pal_test_model_m4_late_ack model_m4_late_ack;
     pal_test_goodput_one_class goodput_one_class;
     pal_test_xoff_one_class xoff_one_class;
+    pal_test_rewinds_retrain rewinds_retrain;
+    pal_test_credit_first_edge credit_first_edge;
+    pal_test_link_down_irq link_down_irq;
+    pal_test_init_in_active init_in_active;
+    pal_test_flush_ack_range flush_ack_range;
+    pal_test_reinit_in_flush reinit_in_flush;
+    pal_test_coal_due coal_due;
     case (name)
       "smoke": begin
         smoke = new(name, env);
@@ -180,6 +187,34 @@ package pal_tests_pkg;
       "xoff_one_class": begin
         xoff_one_class = new(name, env);
         return xoff_one_class;
+      end
+      "rewinds_retrain": begin
+        rewinds_retrain = new(name, env);
+        return rewinds_retrain;
+      end
+      "credit_first_edge": begin
+        credit_first_edge = new(name, env);
+        return credit_first_edge;
+      end
+      "link_down_irq": begin
+        link_down_irq = new(name, env);
+        return link_down_irq;
+      end
+      "init_in_active": begin
+        init_in_active = new(name, env);
+        return init_in_active;
+      end
+      "flush_ack_range": begin
+        flush_ack_range = new(name, env);
+        return flush_ack_range;
+      end
+      "reinit_in_flush": begin
+        reinit_in_flush = new(name, env);
+        return reinit_in_flush;
+      end
+      "coal_due": begin
+        coal_due = new(name, env);
+        return coal_due;
       end
       default: return null;
     endcase
