@@ -1136,6 +1136,7 @@ module tb;
         wait_cycles(1);
       end
     end
+    $display("lnk: %0d echoes arrived in the cycle of a periodic INIT", echo_at_periodic);
     check(echo_at_periodic != 0, "no echo arrived in the cycle of a periodic INIT");
 
     $display("%0d passed, %0d failed", passed, failed);
