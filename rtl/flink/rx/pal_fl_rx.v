@@ -199,8 +199,7 @@ module pal_fl_rx (
       && !(stored_s1 && (stored_seq_s1 == fetch_seq));
   assign store = fresh && !bypass;
 
-  // Register the missing run for the NAK queue. A run found in a link-up
-  // cycle is dropped, as the queue is emptied then.
+  // Register the missing run for the NAK queue
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_s1       <= 1'b0;
@@ -208,8 +207,8 @@ module pal_fl_rx (
       push_first_s1 <= {SEQ_W{1'b0}};
       push_end_s1   <= {SEQ_W{1'b0}};
     end else begin
-      push_s1       <= nak_push && !fk_linkup;
-      goback_s1     <= nak_goback && !fk_linkup;
+      push_s1       <= nak_push;
+      goback_s1     <= nak_goback;
       push_first_s1 <= high;
       push_end_s1   <= fd_rx_seq;
     end
@@ -333,6 +332,7 @@ module pal_fl_rx (
   ) u_nakq (
       .clk         (clk),
       .rst_n       (rst_n),
+      .fk_active   (fk_active),
       .fk_flush    (fk_flush),
       .fk_linkup   (fk_linkup),
       .fk_nak_retry(fk_nak_retry),

@@ -3,6 +3,7 @@
 module pal_fl_rx_nakq (
     clk,
     rst_n,
+    fk_active,
     fk_flush,
     fk_linkup,
     fk_nak_retry,
@@ -42,6 +43,7 @@ module pal_fl_rx_nakq (
   input wire rst_n;
 
   // Link control
+  input wire fk_active;
   input wire fk_flush;
   input wire fk_linkup;
   input wire [TIMER_W-1:0] fk_nak_retry;
@@ -119,6 +121,7 @@ module pal_fl_rx_nakq (
   wire [SEQ_W-1:0] enq_first;
   wire [SEQ_W-1:0] enq_end;
   wire clear;
+  wire hide;
   wire timer_run;
   wire [TIMER_W:0] timer_inc;
   wire timer_hit;
@@ -172,9 +175,13 @@ module pal_fl_rx_nakq (
   assign overflow = any_push && (kept == COUNT_FULL);
 
   // Go-back fallback. An armed go-back is dropped unsent once E reaches H.
+  // The queue is emptied at link-up, and the NAK and the armed go-back are
+  // also dropped in every cycle outside ACTIVE, so none from before a
+  // retrain is presented in the first cycle back in ACTIVE.
   assign clear = fk_flush || fk_linkup;
+  assign hide = clear || !fk_active;
   assign goback_set = goback || retry_long || overflow;
-  assign goback_next = !clear && !take_goback && (goback_set || (goback_due && (expected != high)));
+  assign goback_next = !hide && !take_goback && (goback_set || (goback_due && (expected != high)));
   assign enqueue = any_push && !goback_due && !goback_set && !clear;
 
   always @(posedge clk or negedge rst_n) begin
@@ -246,7 +253,7 @@ module pal_fl_rx_nakq (
         nak_kind_q   <= PAL_FL_NAK_GOBACK;
         nak_first_q  <= expected;
         nak_cnt_q    <= {CNT_W{1'b0}};
-      end else if (!clear && !drop && shown && (left != {(QUEUE_W + 1) {1'b0}})) begin
+      end else if (!hide && !drop && shown && (left != {(QUEUE_W + 1) {1'b0}})) begin
         nak_valid_q  <= 1'b1;
         nak_queued_q <= 1'b1;
         nak_kind_q   <= PAL_FL_NAK_SEL;

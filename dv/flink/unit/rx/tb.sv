@@ -162,6 +162,8 @@ module tb;
   int drv_beat;
   flit_t drv_flit;
   longint last_start;
+  bit drv_hold;
+  bit drv_at_linkup;
   int s_next, s_oldest, s_limit, s_ptr;
   bit s_goback;
   range_t s_sel[$];
@@ -537,7 +539,8 @@ module tb;
       drv_beat = (drv_beat == 3) ? 0 : drv_beat + 1;
       return;
     end
-    if (!may_start || fwd.size() == 0 || fwd[0].due > cycle || cycle - last_start < 4) return;
+    if (!may_start || drv_hold || fwd.size() == 0 || fwd[0].due > cycle || cycle - last_start < 4)
+      return;
     if (chance(p_gap)) return;
     f = fwd.pop_front();
     started = 1;
@@ -674,7 +677,7 @@ module tb;
     sender_step();
     if (!quiet) encoder_step();
     model_goback_drop(unwrap_from(m_deliver, int'(fq_expected)));
-    driver_step(!quiet, started, f);
+    driver_step(!quiet || (drv_at_linkup && !fk_flush && fk_linkup), started, f);
     if (started) begin
       bit in_order;
       in_order = !f.ctrl && wrap(f.num) == int'(fq_expected) && fq_expected == fq_deliver &&
@@ -797,6 +800,7 @@ module tb;
   initial begin
     nak_t want[$];
     int base, t0;
+    int train_len[] = '{1, 2, 7, 30, 60};
     errors  = 0;
     cycle   = 0;
     session = 0;
@@ -809,6 +813,8 @@ module tb;
     e_boundary = 0;
     enc_on = 1;
     s_new_ok = 1;
+    drv_hold = 0;
+    drv_at_linkup = 0;
     req_flush = 0;
     req_linkup = 0;
     active_req = 1;
@@ -963,23 +969,55 @@ module tb;
     if (n_timer_rewind != t0) fail("lost NAK recovered by the sender's replay timer");
     fk_nak_retry = 16'd400;
 
-    // Link-up empties the NAK queue and keeps the receive state
-    $display("%s: link-up empties the NAK queue", NAME);
+    // Link-up empties the NAK queue and keeps the receive state. The NAK
+    // presented in the first cycle back in ACTIVE is the one the first flit
+    // would carry.
+    foreach (train_len[t]) begin
+      $display("%s: link-up after %0d cycles of training empties the NAK queue", NAME,
+               train_len[t]);
+      base = s_next;
+      scripted_start(base + 12);
+      lose_first[base+2] = 1;
+      lose_first[base+6] = 1;
+      p_take = 0;
+      run(FWD_DELAY + 14 * 4 + 10);
+      if (!fq_nak_valid) fail("no NAK waiting before link-up");
+      active_req = 1'b0;
+      run(train_len[t]);
+      req_linkup = 1;
+      tick();
+      if (fq_nak_valid)
+        fail($sformatf(
+             "NAK %0d+%0d from before the retrain presented in the first cycle in ACTIVE",
+             fq_nak_first,
+             fq_nak_cnt
+             ));
+      p_take = 1000;
+      drain(3000);
+    end
+
+    // A run found by a flit that passes in the first cycle back in ACTIVE
+    // is queued like any other
+    $display("%s: missing run found in the link-up cycle", NAME);
     base = s_next;
-    scripted_start(base + 12);
+    scripted_start(base + 4);
     lose_first[base+2] = 1;
-    lose_first[base+6] = 1;
-    p_take = 0;
-    run(FWD_DELAY + 14 * 4 + 10);
-    if (!fq_nak_valid) fail("no NAK waiting before link-up");
+    while (fwd.size() == 0 || fwd[0].num != base + 3) tick();
+    drv_hold = 1;
+    while (fwd[0].due > cycle || cycle - last_start < 4 || drv_beat != 0) tick();
     active_req = 1'b0;
-    run(30);
+    tick();
     req_linkup = 1;
+    drv_at_linkup = 1;
+    drv_hold = 0;
     tick();
-    tick();
-    if (fq_nak_valid) fail("NAK still presented after link-up");
-    p_take = 1000;
+    drv_at_linkup = 0;
+    if (!(last_start == cycle && fd_rx_valid && fd_rx_seq == SEQ_W'(wrap(base + 3))))
+      fail("flit did not pass in the link-up cycle");
     drain(3000);
+    want.delete();
+    want.push_back('{kind: K_SEL, first: base + 2, cnt: 1});
+    expect_naks("run found at link-up", want);
 
     // Flits that arrive outside ACTIVE are not used
     $display("%s: flits outside ACTIVE are dropped unused", NAME);
