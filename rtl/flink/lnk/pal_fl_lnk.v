@@ -18,6 +18,7 @@ module pal_fl_lnk (
     fd_rx_valid,
     fd_rx_type,
     fd_rx_seq,
+    fd_rx_ack,
     fd_rx_tag,
     fd_rx_echo,
     fd_ev_corr_bytes,
@@ -95,6 +96,7 @@ module pal_fl_lnk (
   input wire fd_rx_valid;
   input wire [PAL_FL_TYPE_W-1:0] fd_rx_type;
   input wire [PAL_FL_SEQ_W-1:0] fd_rx_seq;
+  input wire [PAL_FL_SEQ_W-1:0] fd_rx_ack;
   input wire [PAL_FL_TAG_W-1:0] fd_rx_tag;
   input wire [PAL_FL_TAG_W-1:0] fd_rx_echo;
   input wire [PAL_FL_CORR_W-1:0] fd_ev_corr_bytes;
@@ -171,6 +173,7 @@ module pal_fl_lnk (
   localparam [DRAIN_W-1:0] DRAIN_LAST = 3'd1;
 
   localparam [PAL_FL_THRESH_W-1:0] COUNT_MAX = {PAL_FL_THRESH_W{1'b1}};
+  localparam [PAL_FL_SEQ_W-1:0] SEQ_ONE = 1;
 
   // Flush as the register block sees it
   reg fk_flush;
@@ -234,17 +237,31 @@ module pal_fl_lnk (
   assign peer_repeat = rx_init && tag_known && repeat_live;
   assign peer_confirm = rx_init_ack && tag_known && echo_own && !rx_peer_active;
 
-  // Retrain count and limit. Ack progress in the cycle of a retrain clears
-  // the count first.
+  // Acks still on their way to the replay controller. It reports ack
+  // progress two cycles after the flit passes, so an ack that passed in
+  // ACTIVE in this cycle or the last one is found here from the header.
+  // The replay controller compares that ack with the same oldest, because
+  // flits pass at least four cycles apart.
+  wire rx_flow;
+  wire ack_moves;
+  reg  ack_moves_s1;
+  wire progress_due;
+
+  assign rx_flow = fd_rx_valid && fk_active && !fk_flush &&
+      ((fd_rx_type == PAL_FL_TYPE_DATA) || (fd_rx_type == PAL_FL_TYPE_CTRL));
+  assign ack_moves = rx_flow && (fd_rx_ack != fr_oldest - SEQ_ONE);
+  assign progress_due = fr_ack_progress || (ack_moves_s1 && !fk_flush) || ack_moves;
+
+  // Retrain count and limit. Ack progress up to the cycle of a retrain
+  // clears the count first, so that retrain counts one.
   wire unacked_any;
-  wire [PAL_FL_THRESH_W-1:0] retrains_base;
   wire [PAL_FL_THRESH_W:0] retrains_inc;
   wire over_limit;
 
   assign unacked_any = fr_unacked != {PAL_FL_WINDOW_W{1'b0}};
-  assign retrains_base = fr_ack_progress ? {PAL_FL_THRESH_W{1'b0}} : retrains;
-  assign retrains_inc = {1'b0, retrains_base} + 1'b1;
-  assign over_limit = unacked_any && (retrains_inc > {1'b0, cfg_retrain_limit});
+  assign retrains_inc = {1'b0, retrains} + 1'b1;
+  assign over_limit = unacked_any && (progress_due ? (cfg_retrain_limit == {PAL_FL_THRESH_W{1'b0}})
+      : (retrains_inc > {1'b0, cfg_retrain_limit}));
 
   // Next-state decisions
   reg [PAL_FL_LK_W-1:0] state_next;
@@ -483,6 +500,7 @@ module pal_fl_lnk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_left <= {DRAIN_W{1'b0}};
+      ack_moves_s1 <= 1'b0;
       link_seen_down <= 1'b0;
       retrain_timer <= {PAL_FL_RETRAIN_TIMER_W{1'b0}};
       retrains <= {PAL_FL_THRESH_W{1'b0}};
@@ -491,6 +509,8 @@ module pal_fl_lnk (
       if (go_retrain) drain_left <= DRAIN_CYCLES;
       else if (drain_left != {DRAIN_W{1'b0}}) drain_left <= drain_left - 1'b1;
 
+      ack_moves_s1 <= ack_moves;
+
       if (go_retrain) link_seen_down <= !phy_link_up;
       else if (state_next != PAL_FL_LK_RETRAIN) link_seen_down <= 1'b0;
       else if (!phy_link_up) link_seen_down <= 1'b1;
@@ -498,12 +518,15 @@ module pal_fl_lnk (
       if (go_retrain) retrain_timer <= {PAL_FL_RETRAIN_TIMER_W{1'b0}};
       else if (fk_state == PAL_FL_LK_RETRAIN) retrain_timer <= retrain_timer + 1'b1;
 
+      // Progress reported in RETRAIN was counted when the retrain started.
+      // It clears the count only when it leaves nothing unacked.
       if (flush_now) retrains <= {PAL_FL_THRESH_W{1'b0}};
       else if (go_retrain) begin
         if (!unacked_any) retrains <= {PAL_FL_THRESH_W{1'b0}};
-        else if (retrains_base != COUNT_MAX) retrains <= retrains_inc[PAL_FL_THRESH_W-1:0];
-        else retrains <= COUNT_MAX;
-      end else if (fr_ack_progress) retrains <= {PAL_FL_THRESH_W{1'b0}};
+        else if (progress_due) retrains <= {{(PAL_FL_THRESH_W - 1) {1'b0}}, 1'b1};
+        else if (retrains != COUNT_MAX) retrains <= retrains_inc[PAL_FL_THRESH_W-1:0];
+      end else if (fr_ack_progress && ((fk_state != PAL_FL_LK_RETRAIN) || !unacked_any))
+        retrains <= {PAL_FL_THRESH_W{1'b0}};
 
       if ((fk_state == PAL_FL_LK_RETRAIN) && (state_next == PAL_FL_LK_RETRAIN) &&
           (drain_left == DRAIN_LAST) && phy_link_up && !link_seen_down && !phy_retrain_ack)

@@ -319,6 +319,7 @@ module pal_flink (
         .fd_rx_valid       (fd_rx_valid),
         .fd_rx_type        (fd_rx_type),
         .fd_rx_seq         (fd_rx_seq),
+        .fd_rx_ack         (fd_rx_ack),
         .fd_rx_tag         (fd_rx_tag),
         .fd_rx_echo        (fd_rx_echo),
         .fd_ev_corr_bytes  (fd_ev_corr_bytes),

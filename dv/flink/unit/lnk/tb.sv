@@ -74,6 +74,7 @@ module tb;
   logic fd_rx_valid = 1'b0;
   logic [2:0] fd_rx_type = '0;
   logic [9:0] fd_rx_seq = '0;
+  logic [9:0] fd_rx_ack = 10'h3ff;
   logic [9:0] fd_rx_tag = '0;
   logic [9:0] fd_rx_echo = '0;
   logic [2:0] fd_ev_corr_bytes = '0;
@@ -130,6 +131,7 @@ module tb;
       .fd_rx_valid       (fd_rx_valid),
       .fd_rx_type        (fd_rx_type),
       .fd_rx_seq         (fd_rx_seq),
+      .fd_rx_ack         (fd_rx_ack),
       .fd_rx_tag         (fd_rx_tag),
       .fd_rx_echo        (fd_rx_echo),
       .fd_ev_corr_bytes  (fd_ev_corr_bytes),
@@ -189,6 +191,8 @@ module tb;
     bit [9:0] rx_echo;
     bit       retrain_req;
     bit       ack_progress;
+    bit [9:0] rx_ack;
+    bit [9:0] oldest;
     int       unacked;
     bit       sw_reinit;
     bit       sw_retrain;
@@ -216,6 +220,9 @@ module tb;
     bit seen_down;
     bit req;
     int retrains;
+    // A data or control flit passed in ACTIVE last cycle with an ack that
+    // moves oldest, which the replay controller reports a cycle later
+    bit ack_moved;
     // Pulses of the current cycle
     bit flush;
     bit linkup;
@@ -253,6 +260,7 @@ module tb;
       seen_down = 0;
       req = 0;
       retrains = 0;
+      ack_moved = 0;
       flush = 0;
       linkup = 0;
       retrain_start = 0;
@@ -285,8 +293,10 @@ module tb;
       repeat_left = 0;
     endfunction
 
-    function void start_retrain(lnk_in_t in, bit link_lost);
-      int base = in.ack_progress ? 0 : retrains;
+    // Ack progress of a flit that passed in ACTIVE up to the cycle of the
+    // retrain clears the count first, so the retrain counts one
+    function void start_retrain(lnk_in_t in, bit link_lost, bit progress);
+      int base = progress ? 0 : retrains;
       if (in.unacked != 0 && base + 1 > in.limit) begin
         state = FAILED;
         failed_evt = 1;
@@ -309,7 +319,12 @@ module tb;
       bit prev_req = req;
       int prev = state;
       bit retrain_asked = 0;
+      bit flow = in.rx_valid && (in.rx_type == T_DATA || in.rx_type == T_CTRL) && state == ACTIVE
+          && !flush;
+      bit moves = flow && in.rx_ack != in.oldest - 10'd1;
+      bit progress = in.ack_progress || (ack_moved && !flush) || moves;
       now++;
+      ack_moved = moves;
       flush = 0;
       linkup = 0;
       retrain_start = 0;
@@ -320,7 +335,8 @@ module tb;
         hold_left--;
       end
       if (repeat_left > 0) repeat_left--;
-      if (in.ack_progress) retrains = 0;
+      // Progress reported in RETRAIN was counted at its start
+      if (in.ack_progress && (prev != RETRAIN || in.unacked == 0)) retrains = 0;
 
       if (in.sw_reinit) begin
         flush = 1;
@@ -366,7 +382,7 @@ module tb;
           end
           ACTIVE: begin
             if (!in.link_up) begin
-              start_retrain(in, 1);
+              start_retrain(in, 1, progress);
             end else if ((rx_init && !(tag_known && repeat_left > 0)) || (rx_ack && !tag_known)) begin
               flush = 1;
               flushes++;
@@ -384,7 +400,7 @@ module tb;
               end
               if (in.retrain_req || in.sw_retrain) begin
                 retrain_asked = 1;
-                start_retrain(in, 0);
+                start_retrain(in, 0, progress);
               end
             end
           end
@@ -569,6 +585,8 @@ module tb;
       in.rx_echo = fd_rx_echo;
       in.retrain_req = fr_retrain_req;
       in.ack_progress = fr_ack_progress;
+      in.rx_ack = fd_rx_ack;
+      in.oldest = fr_oldest;
       in.unacked = fr_unacked;
       in.sw_reinit = wr && paddr == A_CTRL && pwdata[0];
       in.sw_retrain = wr && paddr == A_CTRL && pwdata[1];
@@ -858,6 +876,46 @@ module tb;
           peer.own,
           peer.peer
           ));
+  endtask
+
+  // A control flit whose ack releases some of six unacked flits passes in
+  // cycle V, and phy_link_up is first sampled low at V + fall. The replay
+  // controller reports the ack two cycles after the flit, as it does in
+  // the block. The ack clears RETRAINS first and the retrain counts one.
+  task automatic ack_at_fall(input int fall, input int released, input int want, input string what);
+    fr_oldest  = 10'd100;
+    fr_next_tx = 10'd106;
+    fr_unacked = 6;
+    wait_cycles(2);
+    direct_rx   = 1;
+    fd_rx_valid = 1;
+    fd_rx_type  = T_CTRL;
+    fd_rx_seq   = 0;
+    fd_rx_ack   = 10'd99 + 10'(released);
+    if (fall == 0) phy_link_up = 0;
+    wait_cycles(1);
+    fd_rx_valid = 0;
+    fd_rx_ack   = 10'h3ff;
+    direct_rx   = 0;
+    if (fall == 1) phy_link_up = 0;
+    wait_cycles(1);
+    fr_ack_progress = 1;
+    fr_oldest = 10'd100 + 10'(released);
+    fr_unacked = 6 - released;
+    if (fall == 2) phy_link_up = 0;
+    wait_cycles(1);
+    fr_ack_progress = 0;
+    if (fall >= 3) phy_link_up = 0;
+    wait_cycles(2);
+    check(fk_state == 3'(RETRAIN), $sformatf("%s: state %0d, expected RETRAIN", what, fk_state));
+    wait_cycles(20);
+    phy_link_up = 1;
+    wait_state(ACTIVE, 5, what);
+    expect_reg(A_STATUS, {8'd0, 8'(want), 8'd0, 8'h12}, what);
+    fr_unacked = 0;
+    fr_oldest  = 0;
+    fr_next_tx = 0;
+    wait_cycles(2);
   endtask
 
   // Drive the PHY side of a retrain the DUT asked for
@@ -1303,6 +1361,30 @@ module tb;
     expect_reg(A_COUNTERS + 4 * C_RETRAIN, 1, "RETRAIN written in the cycle of its increment");
     wr(A_IRQ_STATUS, 3'b111);
     flushes0 = flush_count;
+
+    $display("lnk: ack progress at the start of a retrain");
+    for (int fall = 0; fall < 4; fall++) begin
+      ack_at_fall(fall, 3, 1, $sformatf("RETRAINS after an ack %0d cycles before the fall", fall));
+    end
+    for (int fall = 0; fall < 3; fall++) begin
+      ack_at_fall(fall, 6, 0, $sformatf(
+                  "RETRAINS after an ack of every flit %0d cycles before the fall", fall));
+    end
+    // With RETRAINS at RETRAIN_LIMIT, the ack keeps the link out of FAILED
+    wr(A_RETRAIN_LIMIT, 1);
+    for (int fall = 0; fall < 3; fall++) begin
+      fr_unacked = 6;
+      wr(A_CTRL, 2);
+      phy_retrain(5);
+      wait_state(ACTIVE, 5, "retrain up to the limit");
+      expect_reg(A_STATUS, {8'd0, 8'd1, 8'd0, 8'h12}, "RETRAINS at the limit");
+      ack_at_fall(fall, 3, 1, $sformatf(
+                  "RETRAINS at the limit, ack %0d cycles before the fall", fall));
+      fr_ack_progress = 1;
+      wait_cycles(1);
+      fr_ack_progress = 0;
+    end
+    wr(A_RETRAIN_LIMIT, 4);
 
     $display("lnk: retrain limit");
     wr(A_RETRAIN_LIMIT, 2);
