@@ -295,6 +295,24 @@ Tests
      - A reset after beats 0 and 1 of a flit, whose rest then arrives as a
        short frame, then a short and a long frame, each followed by five
        flits that must be delivered exactly (finding 3).
+   * - ``nakq_retrain``
+     - A at one flit in 16 cycles, B idle with ACK_BOUND at 1,000. A flit
+       of A is dropped, B queues its NAK, and CTRL.RETRAIN on B lands two
+       cycles after the NAK is queued, with B holding three unacked flits,
+       for trainings of 1, 2, 3, 4, 8, 16, 30 and 60 cycles. No flit of B
+       in the 40 cycles after link-up may carry a NAK, and A must send the
+       dropped flit once more, in its go-back. Then, with ACK_BOUND at 32,
+       a link loss of one cycle is placed so that the flit after a dropped
+       one passes at B 1, 2 or 3 cycles after link-up, twice each. B must
+       NAK the hole within ACK_BOUND + 8 cycles of that pass, ahead of A's
+       go-back.
+   * - ``retrain_ack_progress``
+     - A sends six flits and B, with ACK_BOUND at 20, acks the first three
+       in a control flit that passes at A in cycle V. The link falls for 20
+       cycles and is first sampled low at V - 1, V, V + 1 or V + 2, twice
+       each. With three flits unacked, STATUS.RETRAINS must read 1 after
+       link-up, as the model gives. TX_SEQ is printed to show whether the
+       ack was used.
    * - ``retrain_resume``
      - Every flit from A uncorrectable until a retrain starts, then clean;
        exactly one retrain, and STATUS.REWINDS and RETRAINS zero after
@@ -511,6 +529,18 @@ not run again. Run one at a time, the 34 top-level tests other
 than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
+
+On the RTL in this tree, ``nakq_retrain`` fails in 10 of its 14 trials.
+After each of the eight retrains, the first flit of B after link-up (its
+go-back, 3 cycles after link-up) carries the NAK queued before the
+retrain, and A sends the dropped flit twice more. A hole found by a flit
+that passes in the first cycle after link-up is never NAKed, and A's
+go-back fills it, while holes found 2 or 3 cycles after link-up are NAKed
+about 30 cycles after the pass. ``retrain_ack_progress`` fails in its four
+trials with the link first low at V or V + 1, where STATUS.RETRAINS reads
+0 and TX_SEQ shows the ack used. At V - 1 (ack not used) and at V + 2 it
+reads 1. Both tests build and run in Verilator, where a failure stops the
+run, so on this RTL they add no coverage data.
 
 Every unit testbench and the top-level testbench build in Verilator 5.052
 with every bound checker, and ``make flink-coverage`` ran every unit and

@@ -18,6 +18,7 @@ class fl_pick;
   int count;
   fl_chan_err err;
   int acted;
+  int hit_seq;
 
   function new(match_e match, int seq, int count, err_kind_e kind, int skip = 0);
     this.match = match;
@@ -91,6 +92,14 @@ class fl_phy;
   bit [9:0] tx_next[2];
   bit cur_replay[2];
 
+  // Header and cycle of the last whole flit at each port, for tests that
+  // act on a given flit
+  hdr_t tx_hdr[2];
+  longint tx_hdr_cycle[2];
+  longint tx_hdr_start[2];
+  hdr_t rx_hdr[2];
+  longint rx_hdr_cycle[2];
+
   function new(virtual pal_fl_if va, virtual pal_fl_if vb, fl_model model, fl_cov cov, fl_cfg cfg);
     vif[0] = va;
     vif[1] = vb;
@@ -156,6 +165,7 @@ class fl_phy;
         if (p.skip > 0) p.skip--;
         else begin
           p.acted++;
+          p.hit_seq = h.seq;
           e = p.err;
           if (p.match == MATCH_REPLAY_OF) cov.hit(CP_REPLAY_CORRUPTED);
           break;
@@ -351,6 +361,9 @@ class fl_phy;
         flit_t f;
         check_wire(d, tx_flit[d]);
         note_tx(d, tx_flit[d], tx_start[d]);
+        tx_hdr[d] = flit_hdr(tx_flit[d]);
+        tx_hdr_cycle[d] = now;
+        tx_hdr_start[d] = tx_start[d];
         model.post_tx(d, tx_flit[d], tx_start[d]);
         f = damage(d, tx_flit[d], drop, cut);
         n = chan[d].size();
@@ -398,6 +411,8 @@ class fl_phy;
       rx_n[s]++;
       if (rx_n[s] == 4) begin
         if (flit_hdr(rx_flit[s]).ftype == PAL_FL_TYPE_DATA) rx_data_last[s] = now;
+        rx_hdr[s] = flit_hdr(rx_flit[s]);
+        rx_hdr_cycle[s] = now;
         model.post_rx(s, rx_flit[s], now);
         rx_n[s] = 0;
       end

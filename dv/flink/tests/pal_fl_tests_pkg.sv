@@ -12,6 +12,7 @@ package pal_fl_tests_pkg;
   `include "pal_fl_corner_tests.svh"
   `include "pal_fl_review_tests.svh"
   `include "pal_fl_model_tests.svh"
+  `include "pal_fl_linkup_tests.svh"
 
   function automatic fl_test fl_make_test(string name, fl_env env);
     case (name)
@@ -130,6 +131,14 @@ package pal_fl_tests_pkg;
       "fl_model_p1_bypass_moves_e", "fl_model_p2_read_meets_write",
           "fl_model_p3_bypass_behind_delivery": begin
         fl_test_p t = new(env, name);
+        return t;
+      end
+      "nakq_retrain": begin
+        fl_test_nakq_retrain t = new(env, name);
+        return t;
+      end
+      "retrain_ack_progress": begin
+        fl_test_retrain_ack_progress t = new(env, name);
         return t;
       end
       "random": begin
