@@ -32,6 +32,7 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
                 fl_model_p1_bypass_moves_e fl_model_p2_read_meets_write \
                 fl_model_p3_bypass_behind_delivery nakq_retrain retrain_ack_progress random
 FL_SEEDS_random ?= 1 2 3 4
+FL_SEEDS_uncorrectable ?= 1 2 3 4 5 6 7 8
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
                 $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))

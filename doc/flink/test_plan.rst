@@ -231,7 +231,14 @@ Tests
        flit of 10 (at most one per interleave), over 20,000 cycles each; no
        flit replayed.
    * - ``uncorrectable``
-     - The same with one flit in 100 made uncorrectable in each direction.
+     - The same with one flit in 100 made uncorrectable in each direction,
+       on seeds 1 to 8. The channel draws each flit of each direction on
+       its own, with probability 1/100, and damages a drawn flit with two
+       bad bytes in one interleave, redrawn until the code gives up. The
+       error-free figure is the goodput of the first 20,000-cycle window
+       of the same seed, after 1,000 cycles of load, and every seed must
+       reach 95% of it in each direction. The test prints the number of
+       flits damaged in each direction.
    * - ``latency``
      - Unloaded transmit and receive latency of single flits both ways,
        then with REFRESH at 40 and with ACK_BOUND at 6, each flit placed at
@@ -380,9 +387,9 @@ fails the test. The measured values are from seed 1 on the first wired
      - 100%, both ways, no flit replayed
      - ``make fltop-correctable``
    * - Goodput with one flit in 100 uncorrectable, against the error-free
-       figure of the same run
+       figure of the same run, each of seeds 1 to 8
      - at least 95%
-     - 98.64% and 99.16%
+     - 94.96% to 99.06%, missed on seed 7 (see What was run)
      - ``make fltop-uncorrectable``
    * - Transmit latency, first upper beat to first PHY beat, unloaded
      - at most 10 cycles
@@ -541,6 +548,57 @@ trials with the link first low at V or V + 1, where STATUS.RETRAINS reads
 0 and TX_SEQ shows the ack used. At V - 1 (ack not used) and at V + 2 it
 reads 1. Both tests build and run in Verilator, where a failure stops the
 run, so on this RTL they add no coverage data.
+
+``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
+seconds of wall time each. On the RTL in this tree seed 7 misses the
+target. The lower of the two directions on each seed is given below, with
+the flits damaged in the measured window in each direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 28 30
+
+   * - Seed
+     - Lower ratio
+     - Other direction
+     - Damaged, A to B and B to A
+   * - 1
+     - 95.40%, B to A
+     - 98.74%
+     - 62 and 54
+   * - 2
+     - 97.68%, B to A
+     - 98.50%
+     - 45 and 61
+   * - 3
+     - 95.54%, B to A
+     - 97.22%
+     - 44 and 57
+   * - 4
+     - 97.80%, B to A
+     - 99.06%
+     - 46 and 45
+   * - 5
+     - 97.54%, B to A
+     - 97.84%
+     - 49 and 59
+   * - 6
+     - 96.00%, A to B
+     - 97.04%
+     - 63 and 45
+   * - 7
+     - 94.96%, A to B (missed)
+     - 96.74%
+     - 58 and 38
+   * - 8
+     - 96.64%, A to B
+     - 98.68%
+     - 58 and 65
+
+The error-free figure is 92.19% each way on every seed. Seeds 1 and 8
+damage at least as many flits from A to B as seed 7 and meet the target
+there, so the miss comes from where the damaged flits land rather than how
+many there are.
 
 Every unit testbench and the top-level testbench build in Verilator 5.052
 with every bound checker, and ``make flink-coverage`` ran every unit and

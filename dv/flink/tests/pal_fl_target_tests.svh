@@ -55,6 +55,7 @@ class fl_test_error_goodput extends fl_test;
     real clean[2];
     real noisy[2];
     longint replayed[2];
+    longint damaged[2];
     run_for(1000);
     env.progress("error-free reference, 20000 cycles");
     env.measure_goodput(20000, clean);
@@ -64,9 +65,12 @@ class fl_test_error_goodput extends fl_test;
     for (int s = 0; s < 2; s++) replayed[s] = env.model.side[s].cnt[PAL_FL_CNT_REPLAYED];
     env.cycles(500);
     env.progress($sformatf("errors in one flit of %0d each way, 20000 cycles", one_in));
+    damaged = env.phy.damaged;
     env.measure_goodput(20000, noisy);
     $display("goodput error-free %0.2f%% / %0.2f%%, with errors %0.2f%% / %0.2f%%", clean[1],
              clean[0], noisy[1], noisy[0]);
+    $display("flits damaged in the measured window: %0d A to B, %0d B to A",
+             env.phy.damaged[0] - damaged[0], env.phy.damaged[1] - damaged[1]);
     figure("goodput ratio A to B", 100.0 * noisy[1] / clean[1], ratio_target, 0, "%");
     figure("goodput ratio B to A", 100.0 * noisy[0] / clean[0], ratio_target, 0, "%");
     if (profile == PROFILE_CORRECTABLE)
