@@ -231,7 +231,14 @@ Tests
        flit of 10 (at most one per interleave), over 20,000 cycles each; no
        flit replayed.
    * - ``uncorrectable``
-     - The same with one flit in 100 made uncorrectable in each direction.
+     - The same with one flit in 100 made uncorrectable in each direction,
+       on seeds 1 to 8. The channel draws each flit of each direction on
+       its own, with probability 1/100, and damages a drawn flit with two
+       bad bytes in one interleave, redrawn until the code gives up. The
+       error-free figure is the goodput of the first 20,000-cycle window
+       of the same seed, after 1,000 cycles of load, and every seed must
+       reach 95% of it in each direction. The test prints the number of
+       flits damaged in each direction.
    * - ``latency``
      - Unloaded transmit and receive latency of single flits both ways,
        then with REFRESH at 40 and with ACK_BOUND at 6, each flit placed at
@@ -295,6 +302,24 @@ Tests
      - A reset after beats 0 and 1 of a flit, whose rest then arrives as a
        short frame, then a short and a long frame, each followed by five
        flits that must be delivered exactly (finding 3).
+   * - ``nakq_retrain``
+     - A at one flit in 16 cycles, B idle with ACK_BOUND at 1,000. A flit
+       of A is dropped, B queues its NAK, and CTRL.RETRAIN on B lands two
+       cycles after the NAK is queued, with B holding three unacked flits,
+       for trainings of 1, 2, 3, 4, 8, 16, 30 and 60 cycles. No flit of B
+       in the 40 cycles after link-up may carry a NAK, and A must send the
+       dropped flit once more, in its go-back. Then, with ACK_BOUND at 32,
+       a link loss of one cycle is placed so that the flit after a dropped
+       one passes at B 1, 2 or 3 cycles after link-up, twice each. B must
+       NAK the hole within ACK_BOUND + 8 cycles of that pass, ahead of A's
+       go-back.
+   * - ``retrain_ack_progress``
+     - A sends six flits and B, with ACK_BOUND at 20, acks the first three
+       in a control flit that passes at A in cycle V. The link falls for 20
+       cycles and is first sampled low at V - 1, V, V + 1 or V + 2, twice
+       each. With three flits unacked, STATUS.RETRAINS must read 1 after
+       link-up, as the model gives. TX_SEQ is printed to show whether the
+       ack was used.
    * - ``retrain_resume``
      - Every flit from A uncorrectable until a retrain starts, then clean;
        exactly one retrain, and STATUS.REWINDS and RETRAINS zero after
@@ -362,9 +387,9 @@ fails the test. The measured values are from seed 1 on the first wired
      - 100%, both ways, no flit replayed
      - ``make fltop-correctable``
    * - Goodput with one flit in 100 uncorrectable, against the error-free
-       figure of the same run
+       figure of the same run, each of seeds 1 to 8
      - at least 95%
-     - 98.64% and 99.16%
+     - 94.96% to 99.06%, missed on seed 7 (see What was run)
      - ``make fltop-uncorrectable``
    * - Transmit latency, first upper beat to first PHY beat, unloaded
      - at most 10 cycles
@@ -511,6 +536,69 @@ not run again. Run one at a time, the 34 top-level tests other
 than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
+
+On the RTL in this tree, ``nakq_retrain`` fails in 10 of its 14 trials.
+After each of the eight retrains, the first flit of B after link-up (its
+go-back, 3 cycles after link-up) carries the NAK queued before the
+retrain, and A sends the dropped flit twice more. A hole found by a flit
+that passes in the first cycle after link-up is never NAKed, and A's
+go-back fills it, while holes found 2 or 3 cycles after link-up are NAKed
+about 30 cycles after the pass. ``retrain_ack_progress`` fails in its four
+trials with the link first low at V or V + 1, where STATUS.RETRAINS reads
+0 and TX_SEQ shows the ack used. At V - 1 (ack not used) and at V + 2 it
+reads 1. Both tests build and run in Verilator, where a failure stops the
+run, so on this RTL they add no coverage data.
+
+``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
+seconds of wall time each. On the RTL in this tree seed 7 misses the
+target. The lower of the two directions on each seed is given below, with
+the flits damaged in the measured window in each direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 28 30
+
+   * - Seed
+     - Lower ratio
+     - Other direction
+     - Damaged, A to B and B to A
+   * - 1
+     - 95.40%, B to A
+     - 98.74%
+     - 62 and 54
+   * - 2
+     - 97.68%, B to A
+     - 98.50%
+     - 45 and 61
+   * - 3
+     - 95.54%, B to A
+     - 97.22%
+     - 44 and 57
+   * - 4
+     - 97.80%, B to A
+     - 99.06%
+     - 46 and 45
+   * - 5
+     - 97.54%, B to A
+     - 97.84%
+     - 49 and 59
+   * - 6
+     - 96.00%, A to B
+     - 97.04%
+     - 63 and 45
+   * - 7
+     - 94.96%, A to B (missed)
+     - 96.74%
+     - 58 and 38
+   * - 8
+     - 96.64%, A to B
+     - 98.68%
+     - 58 and 65
+
+The error-free figure is 92.19% each way on every seed. Seeds 1 and 8
+damage at least as many flits from A to B as seed 7 and meet the target
+there, so the miss comes from where the damaged flits land rather than how
+many there are.
 
 Every unit testbench and the top-level testbench build in Verilator 5.052
 with every bound checker, and ``make flink-coverage`` ran every unit and
