@@ -496,7 +496,8 @@ tables above and at the block's ports.
    * - ``pal_fl_lnk``
      - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``,
        ``phy_link_up``, ``phy_retrain_ack``, ``fd_rx_valid``,
-       ``fd_rx_type``, ``fd_rx_seq``, ``fd_rx_tag``, ``fd_rx_echo``,
+       ``fd_rx_type``, ``fd_rx_seq``, ``fd_rx_ack``, ``fd_rx_tag``,
+       ``fd_rx_echo``,
        ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``, ``fd_ev_uncorr``,
        ``fd_ev_crc_err``, ``fd_ev_hdr_err``, ``fd_ev_cut``,
        ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
@@ -826,7 +827,10 @@ passed is recognised however long it waits. In every cycle the head
 is registered onto ``fq_nak_*`` together with E - 1 onto ``fq_ack``, so the
 two always come from the same E. A dead head is dropped instead and the
 next one is presented a cycle later. ``fe_nak_take`` pops the presented
-range, or disarms a presented go-back.
+range, or disarms a presented go-back. The queue is emptied with
+``fk_linkup``, and no range is presented and a go-back is disarmed in
+every cycle outside ACTIVE and with ``fk_linkup``, so no NAK from before a
+retrain is bound into the first flit after link-up.
 
 A run longer than 15 numbers, or a push that finds 8 ranges queued after
 this cycle's pops, empties the queue and arms a go-back, presented with
@@ -1010,6 +1014,15 @@ On a retrain the state becomes RETRAIN at once, which drops
 ACTIVE leaves the PHY by the fifth cycle in RETRAIN, and
 ``phy_retrain_req`` rises in the sixth. The retrain timer counts cycles in
 RETRAIN from zero and fails the link when it reaches RETRAIN_TIMEOUT.
+
+The replay controller reports ``fr_ack_progress`` two cycles after the
+flit passes. An ack that passed in ACTIVE in the cycle a retrain starts,
+or in the cycle before, must still clear STATUS.RETRAINS before the
+retrain counts and before RETRAIN_LIMIT is judged. Link control therefore
+compares ``fd_rx_ack`` with ``fr_oldest`` - 1 of a passing data or control
+flit itself and keeps the result for one cycle. Progress reported in
+RETRAIN was counted at the start, so it clears the count only when it
+leaves nothing unacked.
 
 The flush is held in five registers that load the same next-state value
 in the same cycle: one for the register block and one for each unit that
