@@ -101,6 +101,31 @@ module pal_adm_chk (
     end
   end
 
+  // Credits the die holds, counted from the edge that samples each one, and
+  // the answer each lossless beat is owed at the edge at which it transfers
+  int die_held[6];
+  bit owed_credited[$];
+  bit owed_known;
+  bit owed_front;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 6; c++) die_held[c] = 0;
+      owed_credited.delete();
+    end else begin
+      if (wr_fire && beat_class < 6 && owed_credited.size() > 0) void'(owed_credited.pop_front());
+      if (die_credit_valid && die_credit_class < 6) die_held[die_credit_class]++;
+      if (s_axis_tvalid && s_axis_tready && s_axis_tid < 6) begin
+        owed_credited.push_back(die_held[s_axis_tid] > 0);
+        if (die_held[s_axis_tid] > 0) die_held[s_axis_tid]--;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_known = owed_credited.size() > 0;
+    owed_front = owed_known ? owed_credited[0] : 1'b0;
+  end
+
   // Settings as the accounting takes them, one cycle after the port. A
   // minimum is staged in the cycle after that and applied one cycle later,
   // and the share test sees an alpha one cycle after it is taken.
@@ -295,6 +320,13 @@ module pal_adm_chk (
   a_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n) !cred_mismatch)
   else $error("pal_adm: outstanding credits disagree with the credits seen at the port");
+
+  a_credit_at_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_fire && beat_class < 6 |-> owed_known && credited == owed_front)
+  else
+    $error("pal_adm: class %0d beat judged credited %0d, its transfer gives %0d",
+           $sampled(beat_class), $sampled(credited), $sampled(owed_front));
 
   a_credited_beat_finds_cell :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -133,6 +133,11 @@ module tb;
   int         credit_errs;
   int         delivered     [CLASSES];
 
+  // Credits the die holds, and the credit errors they imply, judged at the
+  // edge of each transfer with a credit sampled at that edge counted
+  int         die_held      [CLASSES];
+  int         exp_credit_errs;
+
   // Packer model
   bit         pk_run;
   logic [7:0] pk_mask;
@@ -162,12 +167,14 @@ module tb;
       src_beat[c] = 0;
       src_len[c] = 0;
       die_credits[c] = 0;
+      die_held[c] = 0;
       exp_pkt[c].delete();
       exp_len[c].delete();
       exp_limit[c].delete();
       next_beat[c] = 0;
     end
     beat_pending = 0;
+    exp_credit_errs = 0;
     rd_cell_q.delete();
     rd_class_q.delete();
     rd_eop_q.delete();
@@ -253,6 +260,7 @@ module tb;
       // Die credits and counted events
       if (die_credit_valid) begin
         die_credits[die_credit_class]++;
+        die_held[die_credit_class]++;
         credit_total[die_credit_class]++;
       end
       if (adm_be_drop) drops_counted++;
@@ -262,6 +270,8 @@ module tb;
       // Ingress handshake
       if (s_axis_tvalid && s_axis_tready) begin
         automatic int c = s_axis_tid;
+        if (c < LOSSLESS && die_held[c] > 0) die_held[c]--;
+        else if (c < LOSSLESS) exp_credit_errs++;
         if (src_beat[c] == 0) begin
           exp_pkt[c].push_back(src_pkt[c]);
           exp_len[c].push_back(src_len[c]);
@@ -486,6 +496,8 @@ module tb;
           "%s: %0d packets dropped, %0d drop events", phase, drops_seen, drops_counted));
     check(cuts_seen == cuts_counted, $sformatf(
           "%s: %0d packets cut, %0d oversize events", phase, cuts_seen, cuts_counted));
+    check(credit_errs == exp_credit_errs, $sformatf(
+          "%s: %0d credit errors, the die's credits give %0d", phase, credit_errs, exp_credit_errs));
     check(u_adm.store_free_count == POOL - u_adm.u_pal_adm_chk.held_total,
           "free count after drain");
   endtask
@@ -575,6 +587,40 @@ module tb;
       check(cycle - t0 <= 5, "first beat after reset slow to reach the head cache");
     end
     cycles(20);
+
+    // A lossless beat offered from E1 on transfers before its class's first
+    // credit is sampled, so it counts one credit error and uses no credit
+    $display("adm: lossless beat offered from the first edge after reset");
+    begin
+      int issued[CLASSES];
+      int t_xfer;
+      int t_first;
+      for (int c = 0; c < CLASSES; c++) issued[c] = credit_total[c];
+      do_reset();
+      s_axis_tvalid = 1;
+      s_axis_tid = 3'd1;
+      s_axis_tlast = 1;
+      s_axis_tdata = cell_data(1, 0, 0);
+      src_len[1] = 1;
+      beat_pending = 1;
+      pending_class = 1;
+      t_xfer = -1;
+      t_first = -1;
+      while (t_xfer < 0 || t_first < 0) begin
+        @(posedge clk);
+        if (s_axis_tvalid && s_axis_tready && t_xfer < 0) t_xfer = cycle;
+        if (die_credit_valid && die_credit_class == 1 && t_first < 0) t_first = cycle;
+      end
+      $display("adm: class 1 beat transferred at edge %0d, first class 1 credit sampled at %0d",
+               t_xfer, t_first);
+      cycles(600);
+      check(credit_errs == 1, $sformatf("%0d credit errors for the early beat", credit_errs));
+      check(credit_total[1] - issued[1] == 64, $sformatf(
+            "%0d class 1 credits issued after reset, the cap is 64", credit_total[1] - issued[1]));
+      check(die_held[1] == 64, $sformatf("die holds %0d class 1 credits, the cap is 64",
+                                         die_held[1]));
+    end
+    check_drained("early lossless beat");
 
     // Unloaded latency, ingress handshake to head cache
     $display("adm: ingress to head cache latency");
@@ -690,6 +736,33 @@ module tb;
       lk_cfg_cap[2*12+:12] = 64;
       settle_drops();
       check_drained("uncredited");
+    end
+
+    // A beat without credit that waits for its grant must not take a credit
+    // issued to its class while it waits
+    $display("adm: uncredited lossless beats while credits flow");
+    begin
+      automatic int err0 = credit_errs;
+      automatic int exp0 = exp_credit_errs;
+      gap_rate = 0;
+      lk_cfg_cap[2*12+:12] = 1;
+      src_uncredited[2] = 1;
+      src_rate[2] = 100;
+      cycles(1000);
+      drain(1000);
+      src_uncredited[2] = 0;
+      lk_cfg_cap[2*12+:12] = 64;
+      gap_rate = 20;
+      $display("adm: %0d credit errors, the die's credits give %0d", credit_errs - err0,
+               exp_credit_errs - exp0);
+      check(credit_errs - err0 == exp_credit_errs - exp0, $sformatf(
+            "%0d credit errors while credits flow, the die's credits give %0d",
+            credit_errs - err0,
+            exp_credit_errs - exp0
+            ));
+      check(exp_credit_errs > exp0, "no beat went without credit while credits flowed");
+      settle_drops();
+      check_drained("uncredited with credits");
     end
 
     $display("adm: one class loaded, four cells every four cycles");
