@@ -81,6 +81,7 @@ module pal_adm (
   output reg adm_credit_err;
 
   localparam BEAT_W = PAL_DATA_W + PAL_CLASS_W + 1;
+  localparam SKID_W = BEAT_W + 1;
   localparam UW = PAL_COUNT_W;
   localparam FREES = RP_FREES + 1;
   localparam BE_CLASSES = PAL_CLASSES - PAL_LOSSLESS;
@@ -93,19 +94,59 @@ module pal_adm (
   localparam [BE_W-1:0] BE_DROP = 2'd2;
   localparam [BE_W-1:0] BE_CUT = 2'd3;
 
+  // Count the credits the die holds, from the edge that samples each one
+  // to the edge at which a beat uses it. A beat is judged at the edge it
+  // transfers and carries the answer through the skid buffer, so a credit
+  // issued while it waits is never its own.
+  wire [PAL_LOSSLESS-1:0] cred_sampled;
+  wire [PAL_LOSSLESS-1:0] cred_port;
+  wire [PAL_LOSSLESS-1:0] cred_spend;
+  reg [UW-1:0] cred_held[0:PAL_LOSSLESS-1];
+  reg [PAL_LOSSLESS-1:0] cred_held_any;
+  wire port_take = s_axis_tvalid && s_axis_tready;
+
+  genvar d;
+  generate
+    for (d = 0; d < PAL_LOSSLESS; d = d + 1) begin : g_held
+      wire [PAL_CLASS_W-1:0] cls = d[PAL_CLASS_W-1:0];
+      wire [UW-1:0] held_more = cred_held[d] + ONE;
+      wire [UW-1:0] held_less = cred_held[d] - ONE;
+      wire held_many = cred_held[d][UW-1:1] != {(UW - 1) {1'b0}};
+      assign cred_sampled[d] = die_credit_valid && (die_credit_class == cls);
+      assign cred_port[d] = cred_held_any[d] || cred_sampled[d];
+      assign cred_spend[d] = port_take && (s_axis_tid == cls) && cred_port[d];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cred_held[d]     <= {UW{1'b0}};
+          cred_held_any[d] <= 1'b0;
+        end else if (cred_sampled[d] && !cred_spend[d]) begin
+          cred_held[d]     <= held_more;
+          cred_held_any[d] <= 1'b1;
+        end else if (cred_spend[d] && !cred_sampled[d]) begin
+          cred_held[d]     <= held_less;
+          cred_held_any[d] <= held_many;
+        end
+      end
+    end
+  endgenerate
+
+  // Pad the credit flags to every class, so a best-effort class reads a zero
+  wire [PAL_CLASSES-1:0] cred_port_all = {{BE_CLASSES{1'b0}}, cred_port};
+  wire                   port_credited = cred_port_all[s_axis_tid];
+
   // Ingress skid buffer
-  wire              beat_valid;
-  wire              beat_ready;
-  wire [BEAT_W-1:0] beat;
+  wire                   beat_valid;
+  wire                   beat_ready;
+  wire [     SKID_W-1:0] beat;
 
   pal_skid #(
-      .WIDTH(BEAT_W)
+      .WIDTH(SKID_W)
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_axis_tvalid),
       .in_ready (s_axis_tready),
-      .in_data  ({s_axis_tlast, s_axis_tid, s_axis_tdata}),
+      .in_data  ({port_credited, s_axis_tlast, s_axis_tid, s_axis_tdata}),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat)
@@ -114,6 +155,7 @@ module pal_adm (
   wire [PAL_DATA_W-1:0] beat_data = beat[PAL_DATA_W-1:0];
   wire [PAL_CLASS_W-1:0] beat_class = beat[PAL_DATA_W+:PAL_CLASS_W];
   wire beat_last = beat[BEAT_W-1];
+  wire credited = beat[BEAT_W];
   wire beat_lossless = beat_class < PAL_LOSSLESS;
   wire be_index = beat_class[0];
 
@@ -133,8 +175,6 @@ module pal_adm (
   wire credit_turn;
   wire req_ok;
   wire req_ready;
-  wire [PAL_LOSSLESS-1:0] cred_avail;
-  wire [PAL_CLASSES-1:0] cred_avail_all = {{BE_CLASSES{1'b0}}, cred_avail};
   wire use_valid;
 
   // Store write port
@@ -144,9 +184,7 @@ module pal_adm (
   wire wr_fire = wr_valid && wr_ready;
 
   // Admit a beat unless the minimum of its class is changing, or it would
-  // ask for a grant in a cycle given to die credits. The credit vector is
-  // padded to every class, so a best-effort class reads a zero.
-  wire credited = beat_lossless && cred_avail_all[beat_class];
+  // ask for a grant in a cycle given to die credits
   wire be_first = !beat_lossless && (beat_state == BE_IDLE);
   wire beat_go = beat_valid && !req_hold &&
       !(credit_turn && ((beat_lossless && !credited) || be_first));
@@ -208,7 +246,6 @@ module pal_adm (
       .req_ready       (req_ready),
       .use_valid       (use_valid),
       .use_class       (beat_class),
-      .cred_avail      (cred_avail),
       .ret_pass        (ret_pass),
       .ret_first       (ret_first),
       .ret_amount      (class_rest),

@@ -17,7 +17,6 @@ module pal_adm_acct (
     req_ready,
     use_valid,
     use_class,
-    cred_avail,
     ret_pass,
     ret_first,
     ret_amount,
@@ -53,7 +52,6 @@ module pal_adm_acct (
   input wire req_ready;
   input wire use_valid;
   input wire [PAL_CLASS_W-1:0] use_class;
-  output wire [PAL_LOSSLESS-1:0] cred_avail;
   input wire ret_pass;
   input wire ret_first;
   input wire [(PAL_CLASSES-PAL_LOSSLESS)*PAL_COUNT_W-1:0] ret_amount;
@@ -280,8 +278,7 @@ module pal_adm_acct (
   generate
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_die
       wire die_ok = within_one[g] ? sum_room : share_ok[g];
-      assign die_want[g]   = !min_busy[g] && die_ok && (out_cred[g] < cap_s1[g]);
-      assign cred_avail[g] = out_cred[g] != {UW{1'b0}};
+      assign die_want[g] = !min_busy[g] && die_ok && (out_cred[g] < cap_s1[g]);
     end
   endgenerate
 
@@ -632,7 +629,9 @@ module pal_adm_acct (
       end
     end
 
-    // Count outstanding die credits
+    // Count each die credit from its grant until its beat is written. The
+    // count runs ahead of the die's own, which starts at the sampling edge,
+    // so the cap bounds the credits the die holds.
     for (g = 0; g < PAL_LOSSLESS; g = g + 1) begin : g_cred
       wire [PAL_CLASS_W-1:0] cls = g[PAL_CLASS_W-1:0];
       wire issue = die_found && die_grant[g];
