@@ -146,16 +146,16 @@ module pal_adm (
       .rst_n    (rst_n),
       .in_valid (s_axis_tvalid),
       .in_ready (s_axis_tready),
-      .in_data  ({port_credited, s_axis_tlast, s_axis_tid, s_axis_tdata}),
+      .in_data  ({s_axis_tlast, s_axis_tid, s_axis_tdata, port_credited}),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat)
   );
 
-  wire [PAL_DATA_W-1:0] beat_data = beat[PAL_DATA_W-1:0];
-  wire [PAL_CLASS_W-1:0] beat_class = beat[PAL_DATA_W+:PAL_CLASS_W];
-  wire beat_last = beat[BEAT_W-1];
-  wire credited = beat[BEAT_W];
+  wire credited = beat[0];
+  wire [PAL_DATA_W-1:0] beat_data = beat[PAL_DATA_W:1];
+  wire [PAL_CLASS_W-1:0] beat_class = beat[PAL_DATA_W+1+:PAL_CLASS_W];
+  wire beat_last = beat[BEAT_W];
   wire beat_lossless = beat_class < PAL_LOSSLESS;
   wire be_index = beat_class[0];
 
