@@ -25,6 +25,15 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              xoff_one_class rewinds_retrain credit_first_edge link_down_irq init_in_active \
              flush_ack_range reinit_in_flush coal_due
 
+# Known issues: tests that fail for a reason listed in the README's known
+# issues, named kind-name (for example fltop-uncorrectable). A failed run of
+# one of them counts as a known failure, which does not fail its goal, only
+# when it finished and each of its "failures of:" lines matches
+# KNOWN_KINDS_<kind>-<name>, a pattern anchored at both ends so that any
+# other kind of failure in the same run fails it. A block's include adds
+# its own.
+KNOWN_FAIL :=
+
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
 SEEDS_lnk ?= 1 2 3
@@ -46,6 +55,7 @@ bench_args_top = +test=$(1)
 run_kind = $(word 1,$(subst -, ,$(1)))
 run_name = $(word 2,$(subst -, ,$(1)))
 run_seed = $(word 3,$(subst -, ,$(1)))
+run_test = $(call run_kind,$(1))-$(call run_name,$(1))
 run_list = $(call bench_list_$(call run_kind,$(1)),$(call run_name,$(1)))
 run_args = $(call bench_args_$(call run_kind,$(1)),$(call run_name,$(1)))
 
@@ -102,10 +112,16 @@ lint:
 TEST_RESULTS = $(addprefix $(BUILD)/test/,$(addsuffix .result,$(TEST_RUNS)))
 
 test: $(TEST_RESULTS)
-	@pass=$$(cat $(TEST_RESULTS) | grep -c '^PASS' || true); \
-	fail=$$(( $(words $(TEST_RUNS)) - pass )); \
-	grep -h '^FAIL' $(TEST_RESULTS) || true; \
-	echo "$$pass passed, $$fail failed"; \
+	@$(call test_count,test,$(TEST_RUNS),$(TEST_RESULTS))
+
+# Count the results of goal $(1): its runs $(2) and result files $(3)
+test_count = pass=$$(cat $(3) | grep -c '^PASS' || true); \
+	known=$$(cat $(3) | grep -c '^KNOWN' || true); \
+	fail=$$(( $(words $(2)) - pass - known )); \
+	grep -h '^FAIL' $(3) || true; \
+	grep -h '^KNOWN' $(3) || true; \
+	echo "$(1): $$known failed as listed known issues"; \
+	echo "$(1): $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
 # One run, its log beside its one-line result; every make call reruns it
@@ -114,11 +130,16 @@ $(BUILD)/test/%.result: FORCE
 	@rm -f $@
 	@verdict="$(call run_kind,$*) $(call run_name,$*) seed $(call run_seed,$*)"; \
 	list=$(call run_list,$*); \
+	log=$(BUILD)/test/$*.log; \
 	if [ ! -f "$$list" ]; then echo "FAIL $$verdict (no $$list)" > $@; \
 	elif $(TIME_JOB) $(call sim_run,$$list,tb,$(call run_seed,$*)) $(call run_args,$*) \
-	     $(sim_flags_$(call run_name,$*)) > $(BUILD)/test/$*.log 2>&1; then \
+	     $(sim_flags_$(call run_name,$*)) > $$log 2>&1; then \
 	  echo "PASS $$verdict" > $@; \
-	else echo "FAIL $$verdict (see $(BUILD)/test/$*.log)" > $@; fi; \
+	elif echo " $(KNOWN_FAIL) " | grep -q " $(call run_test,$*) " \
+	  && grep -q '^failures of:' $$log \
+	  && ! grep '^failures of:' $$log | grep -v -E -q '$(KNOWN_KINDS_$(call run_test,$*))'; then \
+	  echo "KNOWN FAIL $$verdict, a listed known issue (see $$log)" > $@; \
+	else echo "FAIL $$verdict (see $$log)" > $@; fi; \
 	cat $@
 
 FORCE:

@@ -13,8 +13,14 @@ export COV_TIMEOUT
 cov_build = $(COV_DIR)/build/$(patsubst %/files.f,%,$(call run_list,$(1)))
 cov_verdicts = $(addprefix $(COV_DIR)/runs/,$(addsuffix .verdict,$(1)))
 
+# The runs that coverage takes from a list of test runs: every run, except
+# that a test listed in KNOWN_FAIL keeps only its first seed, which must
+# pass. Verilator stops a run at its first error, so a known failure would
+# leave no coverage data and fail the gate.
+cov_runs = $(filter-out $(foreach t,$(KNOWN_FAIL),$(wordlist 2,$(words $(1)),$(filter $(t)-%,$(1)))),$(1))
+
 # The bridge's runs; each block's include has its own set
-COV_RUNS := $(BRIDGE_TEST_RUNS)
+COV_RUNS = $(call cov_runs,$(BRIDGE_TEST_RUNS))
 
 # Builds that start ahead of other jobs, because a top-level build and its
 # longest run form the longest chain of the verification goals

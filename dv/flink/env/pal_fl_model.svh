@@ -20,6 +20,7 @@ class fl_model;
   longint link_rise;
   longint req_cycles[2][$];
   int errors;
+  int error_kinds[string];
   int max_errors;
   bit trace;
   string names[2];
@@ -40,8 +41,10 @@ class fl_model;
     max_errors = 20;
   endfunction
 
-  function void fail(int s, string msg);
+  function void fail(int s, string msg, string kind = "check");
     errors++;
+    if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
+    error_kinds[kind]++;
     if (errors <= max_errors) $error("[%0d] side %s: %s", now, names[s], msg);
     if (errors == max_errors) $display("further errors are counted, not printed");
   endfunction

@@ -65,7 +65,7 @@ class fl_test;
     ok = at_most ? value <= target : value >= target;
     $display("figure %s: %0.2f%s, target %s %0.2f%s (make fltop-%s): %s", what, value, unit,
              at_most ? "at most" : "at least", target, unit, name, ok ? "met" : "MISSED");
-    if (!ok) env.model.fail(0, $sformatf("target missed: %s", what));
+    if (!ok) env.model.fail(0, $sformatf("target missed: %s", what), "target");
   endfunction
 
   // A model count that the scenario must produce

@@ -93,7 +93,11 @@ module tb;
     test.run();
     if (env.model.errors == 0) $display("PASS");
     else begin
+      string kinds;
+      kinds = "";
+      foreach (env.model.error_kinds[k]) kinds = {kinds, " ", k};
       $display("FAIL: %0d errors", env.model.errors);
+      $display("failures of:%s", kinds);
       $error("test %s failed", name);
     end
     $finish;
