@@ -12,6 +12,7 @@ module pal_rxchk_chk #(
     input logic [8*11-1:0] lk_cfg_rx_alloc,
     input logic [SEQ_W-1:0] rp_oldest,
     input logic [SEQ_W-1:0] rp_next_seq,
+    input logic rp_flush_busy,
     input logic [8*12-1:0] co_ledger_sent,
     input logic [8*12-1:0] co_ledger_rcvd,
     input logic [8*11-1:0] rb_used,
@@ -51,13 +52,16 @@ module pal_rxchk_chk #(
   logic sh_flush_s2;
   logic [SEQ_W-1:0] sh_seq_s2;
 
-  // Judge a data flit from the rules, independent of the check pipeline
+  // Judge a data flit from the rules, independent of the check pipeline. A
+  // flush restarts the local numbers at 0 while the old ones are walked.
   function automatic logic fields_ok(input logic [31:0] h, input logic [31:0] cred);
-    logic [SEQ_W-1:0] ack;
+    logic [SEQ_W-1:0] ack, oldest, next;
     logic [11:0] t, s, r;
     logic ok;
     ack = h[10+:SEQ_W];
-    ok  = (h[27:24] != 4'd0) && (SEQ_W'(ack - rp_oldest + 1'b1) <= SEQ_W'(rp_next_seq - rp_oldest));
+    oldest = rp_flush_busy ? '0 : rp_oldest;
+    next = rp_flush_busy ? '0 : rp_next_seq;
+    ok = (h[27:24] != 4'd0) && (SEQ_W'(ack - oldest + 1'b1) <= SEQ_W'(next - oldest));
     for (int e = 0; e < 2; e++) begin
       t = cred[16*e+:12];
       s = co_ledger_sent[12*cred[16*e+12+:3]+:12];
@@ -219,6 +223,7 @@ bind pal_rxchk pal_rxchk_chk #(
     .lk_cfg_rx_alloc(lk_cfg_rx_alloc),
     .rp_oldest(rp_oldest),
     .rp_next_seq(rp_next_seq),
+    .rp_flush_busy(rp_flush_busy),
     .co_ledger_sent(co_ledger_sent),
     .co_ledger_rcvd(co_ledger_rcvd),
     .rb_used(rb_used),

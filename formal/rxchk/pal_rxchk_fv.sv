@@ -14,6 +14,7 @@ module pal_rxchk_fv (
     input logic [8*11-1:0] lk_cfg_rx_alloc,
     input logic [3:0] rp_oldest,
     input logic [3:0] rp_next_seq,
+    input logic rp_flush_busy,
     input logic [8*12-1:0] co_ledger_sent,
     input logic [8*12-1:0] co_ledger_rcvd,
     input logic [8*11-1:0] rb_used
@@ -64,6 +65,7 @@ module pal_rxchk_fv (
       .lk_cfg_rx_alloc(lk_cfg_rx_alloc),
       .rp_oldest(rp_oldest),
       .rp_next_seq(rp_next_seq),
+      .rp_flush_busy(rp_flush_busy),
       .co_ledger_sent(co_ledger_sent),
       .co_ledger_rcvd(co_ledger_rcvd),
       .rb_used(rb_used),
@@ -129,7 +131,9 @@ module pal_rxchk_fv (
   wire [11:0] rcvd1 = co_ledger_rcvd[12*flit_cred[30:28]+:12];
   wire cred_fine = (!flit_cred[15] || 12'(total0 - rcvd0) <= 12'(sent0 - rcvd0)) &&
       (!flit_cred[31] || 12'(total1 - rcvd1) <= 12'(sent1 - rcvd1));
-  wire ack_fine = SEQ_W'(h_ack - rp_oldest + 1'b1) <= SEQ_W'(rp_next_seq - rp_oldest);
+  wire [SEQ_W-1:0] ack_oldest = rp_flush_busy ? '0 : rp_oldest;
+  wire [SEQ_W-1:0] ack_next = rp_flush_busy ? '0 : rp_next_seq;
+  wire ack_fine = SEQ_W'(h_ack - ack_oldest + 1'b1) <= SEQ_W'(ack_next - ack_oldest);
   wire [4:0] slot_sum = {3'b000, sh_part_slots} + {1'b0, h_slots};
   wire [2:0] cells = slot_sum[4:2];
   wire cell_fine = (sh_part_slots == 2'd0 || h_class == sh_part_class) && ((h_eop >> cells) == 4'd0) &&

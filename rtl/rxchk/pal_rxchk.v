@@ -16,6 +16,7 @@ module pal_rxchk #(
     lk_cfg_rx_alloc,
     rp_oldest,
     rp_next_seq,
+    rp_flush_busy,
     co_ledger_sent,
     co_ledger_rcvd,
     rb_used,
@@ -65,6 +66,7 @@ module pal_rxchk #(
   input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_rx_alloc;
   input wire [SEQ_W-1:0] rp_oldest;
   input wire [SEQ_W-1:0] rp_next_seq;
+  input wire rp_flush_busy;
   input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent;
   input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd;
   input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] rb_used;
@@ -133,6 +135,7 @@ module pal_rxchk #(
       .lk_cfg_rx_alloc(lk_cfg_rx_alloc),
       .rp_oldest(rp_oldest),
       .rp_next_seq(rp_next_seq),
+      .rp_flush_busy(rp_flush_busy),
       .co_ledger_sent(co_ledger_sent),
       .co_ledger_rcvd(co_ledger_rcvd),
       .rb_used(rb_used),

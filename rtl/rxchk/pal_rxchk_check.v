@@ -17,6 +17,7 @@ module pal_rxchk_check #(
     lk_cfg_rx_alloc,
     rp_oldest,
     rp_next_seq,
+    rp_flush_busy,
     co_ledger_sent,
     co_ledger_rcvd,
     rb_used,
@@ -67,6 +68,7 @@ module pal_rxchk_check #(
   input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_rx_alloc;
   input wire [SEQ_W-1:0] rp_oldest;
   input wire [SEQ_W-1:0] rp_next_seq;
+  input wire rp_flush_busy;
   input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent;
   input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd;
   input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] rb_used;
@@ -127,10 +129,12 @@ module pal_rxchk_check #(
   wire seq_expected = (seq_dist == {SEQ_W{1'b0}});
   wire seq_behind = (seq_dist >= BEHIND_FROM);
 
-  // Check the ack range
+  // Check the ack range. The flush walk keeps the old session's numbers,
+  // but the new session has sent nothing, so only the all-ones ack passes.
   wire [SEQ_W-1:0] ack_offset = hdr_ack - rp_oldest + SEQ_ONE;
   wire [SEQ_W-1:0] ack_span = rp_next_seq - rp_oldest;
-  wire ack_ok = (ack_offset <= ack_span);
+  wire ack_none = (hdr_ack == {SEQ_W{1'b1}});
+  wire ack_ok = rp_flush_busy ? ack_none : (ack_offset <= ack_span);
 
   // Check both credit totals
   reg [CRED_ENTRIES-1:0] cred_entry_ok;

@@ -329,6 +329,7 @@ module pal_bridge (
         .lk_cfg_rx_alloc(lk_cfg_rx_alloc),
         .rp_oldest(rp_oldest),
         .rp_next_seq(rp_next_seq),
+        .rp_flush_busy(rp_flush_busy),
         .co_ledger_sent(co_ledger_sent),
         .co_ledger_rcvd(co_ledger_rcvd),
         .rb_used(rb_used),

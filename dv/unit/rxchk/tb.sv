@@ -75,6 +75,8 @@ module tb;
     B_FLUSH,
     B_RESET_MID,
     B_FIRST_CYCLE,
+    B_WALK_GOOD,
+    B_WALK_ACK,
     B_BINS
   } bin_e;
 
@@ -108,7 +110,9 @@ module tb;
       "relink",
       "flush",
       "reset in mid-flit",
-      "flit in first cycle after reset"
+      "flit in first cycle after reset",
+      "good flit during a flush walk",
+      "ack out of range during a flush walk"
   };
 
   // Clock and DUT
@@ -127,6 +131,7 @@ module tb;
   logic [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_rx_alloc = '0;
   logic [SEQ_W-1:0] rp_oldest = '0;
   logic [SEQ_W-1:0] rp_next_seq = '0;
+  logic rp_flush_busy = 1'b0;
   logic [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent = '0;
   logic [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd = '0;
   logic [PAL_CLASSES*PAL_ALLOC_W-1:0] rb_used = '0;
@@ -169,6 +174,7 @@ module tb;
       .lk_cfg_rx_alloc(lk_cfg_rx_alloc),
       .rp_oldest(rp_oldest),
       .rp_next_seq(rp_next_seq),
+      .rp_flush_busy(rp_flush_busy),
       .co_ledger_sent(co_ledger_sent),
       .co_ledger_rcvd(co_ledger_rcvd),
       .rb_used(rb_used),
@@ -286,6 +292,7 @@ module tb;
     bit ctrl, active, behind, expected, ack_ok, cred_ok, type_ok;
     bit fields, nak_cause;
     int total, done, s_tot, r_tot, t_tot, ccls;
+    int ack_oldest, ack_next;
     bit class_ok, eop_ok, alloc_ok;
     bit [31:0] cred;
     bit accept;
@@ -346,8 +353,11 @@ module tb;
         expected = (d == 0);
         behind = (d >= SEQ_SPACE - DUP_WINDOW);
 
-        // Step 5
-        ack_ok = mod_seq(ack - (rp_oldest - 1)) <= mod_seq(rp_next_seq - 1 - (rp_oldest - 1));
+        // Step 5. The flush restarts the local numbers at 0, although the
+        // sender's walk still holds the old ones.
+        ack_oldest = rp_flush_busy ? 0 : rp_oldest;
+        ack_next = rp_flush_busy ? 0 : rp_next_seq;
+        ack_ok = mod_seq(ack - (ack_oldest - 1)) <= mod_seq(ack_next - 1 - (ack_oldest - 1));
         cred_ok = 1;
         for (int e = 0; e < 2; e++) begin
           if (cred[16*e+15]) begin
@@ -362,6 +372,7 @@ module tb;
           o.hdr_err = 1;
           nak_cause = 1;
           if (!ack_ok) hits[nak?B_NAK_ACK : B_ACK]++;
+          if (!ack_ok && rp_flush_busy && rp_oldest != rp_next_seq) hits[B_WALK_ACK]++;
           if (!cred_ok) hits[B_CRED]++;
         end else begin
           fields = 1;
@@ -390,6 +401,7 @@ module tb;
               o.acc_eop = eop;
               o.acc_payload = f[8*PAL_SLOT0_BYTE+:PAL_PAYLOAD_BITS];
               hits[B_ACCEPT]++;
+              if (rp_flush_busy && rp_oldest != rp_next_seq) hits[B_WALK_GOOD]++;
               if (m_expected == SEQ_SPACE - 1) hits[B_WRAP]++;
             end else begin
               o.hdr_err = 1;
@@ -571,10 +583,13 @@ module tb;
   int p_relink;
   int p_state;
   int p_idle;
+  int p_walk;
   bit nak_flags;
+  bit flush_req;
 
   // Range inputs applied at beat 2 of the flit that was built for them
   logic [SEQ_W-1:0] n_oldest, n_next;
+  logic n_busy;
   logic [PAL_CLASSES*PAL_TOTAL_W-1:0] n_sent, n_rcvd;
   logic [PAL_CLASSES*PAL_ALLOC_W-1:0] n_used, n_alloc;
 
@@ -612,6 +627,7 @@ module tb;
     int span;
     n_oldest = rp_oldest;
     n_next   = rp_next_seq;
+    n_busy   = rp_flush_busy;
     n_sent   = co_ledger_sent;
     n_rcvd   = co_ledger_rcvd;
     n_used   = rb_used;
@@ -621,6 +637,7 @@ module tb;
       span = $urandom_range(96);
       n_oldest = n_next - span;
     end
+    if ($urandom_range(99) < p_walk) n_busy = !n_busy;
     if ($urandom_range(3) == 0) begin
       for (int c = 0; c < PAL_CLASSES; c++) begin
         n_rcvd[12*c+:12] = $urandom;
@@ -636,28 +653,36 @@ module tb;
     end
   endtask
 
-  // Draw acks and totals, with the range edges often
+  // Draw acks and totals, with the range edges often. During a flush walk
+  // the new session has sent nothing.
   function automatic int ack_in_range();
-    int span;
-    span = mod_seq(n_next - n_oldest);
+    int oldest, next, span;
+    oldest = n_busy ? 0 : n_oldest;
+    next   = n_busy ? 0 : n_next;
+    span   = mod_seq(next - oldest);
     case ($urandom_range(
         7
     ))
-      0: return mod_seq(n_oldest - 1);
-      1: return mod_seq(n_next - 1);
-      default: return mod_seq(n_oldest - 1 + $urandom_range(span));
+      0: return mod_seq(oldest - 1);
+      1: return mod_seq(next - 1);
+      default: return mod_seq(oldest - 1 + $urandom_range(span));
     endcase
   endfunction
 
   function automatic int ack_out_of_range();
-    int span;
-    span = mod_seq(n_next - n_oldest);
+    int oldest, next, span, old_ack;
+    oldest = n_busy ? 0 : n_oldest;
+    next = n_busy ? 0 : n_next;
+    span = mod_seq(next - oldest);
+    // Take an ack of the session before the flush now and then
+    old_ack = mod_seq(n_oldest - 1 + $urandom_range(mod_seq(n_next - n_oldest)));
+    if (n_busy && old_ack != SEQ_SPACE - 1 && $urandom_range(1) == 0) return old_ack;
     case ($urandom_range(
         7
     ))
-      0: return mod_seq(n_next);
-      1: return mod_seq(n_oldest - 2);
-      default: return mod_seq(n_oldest - 1 + span + 1 + $urandom_range(SEQ_SPACE - span - 2));
+      0: return mod_seq(next);
+      1: return mod_seq(oldest - 2);
+      default: return mod_seq(oldest - 1 + span + 1 + $urandom_range(SEQ_SPACE - span - 2));
     endcase
   endfunction
 
@@ -830,6 +855,7 @@ module tb;
   task automatic apply_ranges();
     rp_oldest = n_oldest;
     rp_next_seq = n_next;
+    rp_flush_busy = n_busy;
     co_ledger_sent = n_sent;
     co_ledger_rcvd = n_rcvd;
     rb_used = n_used;
@@ -893,7 +919,8 @@ module tb;
   always @(negedge clk) begin
     lk_flush  <= 1'b0;
     lk_relink <= 1'b0;
-    if (rst_n && $urandom_range(9999) < p_flush) lk_flush <= 1'b1;
+    if (rst_n && ($urandom_range(9999) < p_flush || flush_req)) lk_flush <= 1'b1;
+    flush_req = 1'b0;
     if (rst_n && $urandom_range(9999) < p_relink) lk_relink <= 1'b1;
     if (rst_n && $urandom_range(9999) < p_state) lk_state <= $urandom_range(PAL_LK_FAILED);
   end
@@ -935,6 +962,7 @@ module tb;
   task automatic init_ranges();
     n_oldest = 0;
     n_next   = 0;
+    n_busy   = 1'b0;
     n_sent   = '0;
     n_rcvd   = '0;
     n_used   = '0;
@@ -980,6 +1008,79 @@ module tb;
       if (b == 2) apply_ranges();
     end
     drive_idle(5);
+  endtask
+
+  // Outcome counts for the directed cases
+  int acc_count;
+  int hdr_count;
+  int nak_count;
+  int directed_failed;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      acc_count += rc_acc_valid;
+      hdr_count += rc_hdr_err;
+      nak_count += rc_nak_req;
+    end
+  end
+
+  // Send one whole data flit of class 2 with four slots and two zero totals
+  task automatic send_data(input int seq, input int ack);
+    bit [2047:0] f;
+    for (int w = 0; w < 64; w++) f[32*w+:32] = $urandom;
+    f[31:0] = header(0, 4, 2, 0, ack, seq);
+    f[8*PAL_CRED_BYTE+:32] = {1'b1, 3'd1, 12'd0, 1'b1, 3'd0, 12'd0};
+    f = seal(f);
+    for (int b = 0; b < 4; b++) drive_beat(b == 0, f[512*b+:512]);
+  endtask
+
+  // The peer's first data flits arrive while the flush walk still holds the
+  // numbers of the old session (oldest 367, next 439)
+  task automatic flush_walk_case();
+    int acc0, hdr0, nak0;
+    drive_idle(6);
+    lk_state  = PAL_LK_ACTIVE;
+    flush_req = 1'b1;
+    drive_idle(4);
+    n_oldest = 10'd367;
+    n_next   = 10'd439;
+    n_busy   = 1'b1;
+    n_sent   = '0;
+    n_rcvd   = '0;
+    n_used   = '0;
+    apply_ranges();
+
+    // Flits 0 to 3 with no ack yet are accepted
+    acc0 = acc_count;
+    hdr0 = hdr_count;
+    nak0 = nak_count;
+    for (int seq = 0; seq < 4; seq++) send_data(seq, SEQ_SPACE - 1);
+    drive_idle(6);
+    $display("cycle %0d: flush walk, ack 1023: %0d accepted, %0d HDR_ERR, %0d NAK requests", cycle,
+             acc_count - acc0, hdr_count - hdr0, nak_count - nak0);
+    if (acc_count - acc0 != 4 || hdr_count != hdr0 || nak_count != nak0) begin
+      directed_failed++;
+      $error("flush walk: flits with ack 1023 not all accepted");
+    end
+
+    // An ack inside the old session's range is out of range in the new one
+    acc0 = acc_count;
+    hdr0 = hdr_count;
+    nak0 = nak_count;
+    send_data(4, 400);
+    drive_idle(6);
+    $display("cycle %0d: flush walk, ack 400: %0d accepted, %0d HDR_ERR, %0d NAK requests", cycle,
+             acc_count - acc0, hdr_count - hdr0, nak_count - nak0);
+    if (acc_count != acc0 || hdr_count - hdr0 != 1 || nak_count - nak0 != 1) begin
+      directed_failed++;
+      $error("flush walk: ack 400 not refused");
+    end
+
+    // The walk ends and numbering restarts
+    n_oldest = '0;
+    n_next   = '0;
+    n_busy   = 1'b0;
+    apply_ranges();
   endtask
 
   // Test sequence
@@ -1045,6 +1146,16 @@ module tb;
 
     p_relink = 0;
     p_flush  = 0;
+    flush_walk_case();
+    set_weights(20, 4, 2, 2);
+    p_walk = 25;
+    phase("flush walks", 2000);
+    p_walk = 0;
+    n_busy = 1'b0;
+    apply_ranges();
+
+    p_relink = 0;
+    p_flush  = 0;
     p_state  = 100;
     phase("link states", 1500);
     p_state  = 0;
@@ -1073,7 +1184,8 @@ module tb;
     $display("%0d flits judged", flits_judged);
     $display("%0d passed, %0d failed (cycle checks), %0d bins missed", checks_passed,
              checks_failed, failed_bins);
-    if (checks_failed == 0 && failed_bins == 0) $display("PASS");
+    if (directed_failed != 0) $display("%0d directed cases failed", directed_failed);
+    if (checks_failed == 0 && failed_bins == 0 && directed_failed == 0) $display("PASS");
     else $display("FAIL");
     $finish;
   end
