@@ -10,6 +10,7 @@ module pal_coal_chk (
     input logic        rb_release_valid,
     input logic [ 2:0] rb_release_class,
     input logic [87:0] lk_cfg_credit_limit,
+    input logic [15:0] lk_cfg_coal_bound,
     input logic        co_nak,
     input logic [15:0] co_cred0,
     input logic [15:0] co_cred1,
@@ -55,6 +56,23 @@ module pal_coal_chk (
     a_avail_value :
     assert property (@(posedge clk) disable iff (!rst_n)
         co_credit_avail[c*12+:12] == ((out > lim_q) ? 12'd0 : lim_q - out));
+
+    // Count the cycles a total has waited since it changed or was carried
+    logic [15:0] wait_q;
+    wire carried = pk_fields_take && (co_cred0[14:12] == c || co_cred1[14:12] == c);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_q <= '0;
+      else if (lk_flush || carried || !pending[c]) wait_q <= '0;
+      else if (wait_q != 16'hFFFF) wait_q <= wait_q + 16'd1;
+    end
+
+    // A total that has waited the bound keeps a control flit asked for
+    a_total_due :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pending[c] && wait_q >= $past(lk_cfg_coal_bound) && $past(lk_state) == ACTIVE &&
+        !$past(lk_flush) |-> co_ctrl_req)
+    else $error("coal: class %0d total has waited %0d cycles without a request", c, wait_q);
 
     // Totals move by one release at a time
     a_total_step :
@@ -140,6 +158,7 @@ bind pal_coal pal_coal_chk u_coal_chk (
     .rb_release_valid   (rb_release_valid),
     .rb_release_class   (rb_release_class),
     .lk_cfg_credit_limit(lk_cfg_credit_limit),
+    .lk_cfg_coal_bound  (lk_cfg_coal_bound),
     .co_nak             (co_nak),
     .co_cred0           (co_cred0),
     .co_cred1           (co_cred1),

@@ -74,6 +74,7 @@ module pal_coal (
   localparam NC = PAL_CLASSES;
   localparam [PAL_SEQ_W-1:0] NO_ACK = {PAL_SEQ_W{1'b1}};
   localparam [PAL_TIMER_W-1:0] TIMER_MAX = {PAL_TIMER_W{1'b1}};
+  localparam WAIT_W = NC * PAL_TIMER_W;
   localparam [PAL_CRED_ENTRY_W-1:0] ENTRY_VALID = 1 << PAL_CRED_VALID_BIT;
   localparam [PAL_CRED_ENTRY_W-1:0] ENTRY0_RST = ENTRY_VALID;
   localparam [PAL_CRED_ENTRY_W-1:0] ENTRY1_RST = ENTRY_VALID | (1 << PAL_CRED_CLASS_LSB);
@@ -90,6 +91,9 @@ module pal_coal (
   reg     [  PAL_SEQ_W-1:0] ack_sent;
   reg     [PAL_TIMER_W-1:0] coal_count;
   reg     [PAL_TIMER_W-1:0] refresh_count;
+
+  // Cycles each total has waited since it changed or was last carried
+  reg     [     WAIT_W-1:0] class_wait;
 
   // Far-end ledger
   reg     [      NC*TW-1:0] ledger_sent;
@@ -121,8 +125,12 @@ module pal_coal (
   wire    [         TW-1:0] entry1_total;
 
   wire                      active;
-  wire                      news;
-  wire                      news_next;
+  wire                      ack_news;
+  wire                      ack_news_next;
+  reg     [     WAIT_W-1:0] class_wait_next;
+  reg     [PAL_TIMER_W-1:0] wait_now;
+  reg     [         NC-1:0] carried;
+  reg     [         NC-1:0] class_due;
   reg                       dup_owed;
   wire                      dup_owed_next;
   wire    [  PAL_SEQ_W-1:0] ack_sent_next;
@@ -153,6 +161,8 @@ module pal_coal (
   // Count releases and record what each take carried
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
+      carried[c] = pk_fields_take &&
+          (take0_class == c[PAL_CLASS_W-1:0] || take1_class == c[PAL_CLASS_W-1:0]);
       if (lk_flush) begin
         total_next[c*TW+:TW] = {TW{1'b0}};
         sent_next[c*TW+:TW]  = {TW{1'b0}};
@@ -165,11 +175,12 @@ module pal_coal (
         else sent_next[c*TW+:TW] = sent[c*TW+:TW];
       end
       pending_next[c] = total_next[c*TW+:TW] != sent_next[c*TW+:TW];
-      newly[c] = pending_next[c] & ~pending[c];
+      newly[c] = pending_next[c] & (~pending[c] | carried[c]);
     end
   end
 
-  // Order classes by age, a newly pending class youngest
+  // Order classes by age. A class that becomes pending, or stays pending
+  // past a flit that carried it, is the youngest.
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
       for (j = 0; j < NC; j = j + 1) begin
@@ -216,11 +227,27 @@ module pal_coal (
   // Owe the ack again after a duplicate, because the peer missed it even
   // though it has not moved
   assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~pk_fields_take));
-  assign news = (co_ack_seq != ack_sent) | (|pending) | dup_owed;
-  assign news_next = (rc_ack_local != ack_sent_next) | (|pending_next) | dup_owed_next;
+  assign ack_news = (co_ack_seq != ack_sent) | dup_owed;
+  assign ack_news_next = (rc_ack_local != ack_sent_next) | dup_owed_next;
 
-  assign coal_count_next = (pk_fields_take || lk_flush || !news) ? {PAL_TIMER_W{1'b0}} :
+  // Every flit carries the ack, so one count serves it
+  assign coal_count_next = (pk_fields_take || lk_flush || !ack_news) ? {PAL_TIMER_W{1'b0}} :
       (coal_count == TIMER_MAX) ? coal_count : coal_count + 1'b1;
+
+  // Age each pending total on its own, because a flit carries only two of
+  // them and the others keep the wait they already have. A flush clears
+  // every pending flag and so restarts the waits. Leave lk_flush off this
+  // logic to keep its fanout down.
+  always @(*) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      wait_now = class_wait[c*PAL_TIMER_W+:PAL_TIMER_W];
+      if (carried[c] || !pending[c]) wait_now = {PAL_TIMER_W{1'b0}};
+      else if (wait_now != TIMER_MAX) wait_now = wait_now + 1'b1;
+      class_wait_next[c*PAL_TIMER_W+:PAL_TIMER_W] = wait_now;
+      class_due[c] = pending_next[c] && (wait_now >= lk_cfg_coal_bound);
+    end
+  end
+
   assign refresh_count_next = (pk_fields_take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
       (refresh_count == TIMER_MAX) ? refresh_count : refresh_count + 1'b1;
 
@@ -259,6 +286,7 @@ module pal_coal (
       dup_owed      <= 1'b0;
       coal_count    <= {PAL_TIMER_W{1'b0}};
       refresh_count <= {PAL_TIMER_W{1'b0}};
+      class_wait    <= {WAIT_W{1'b0}};
     end else begin
       total         <= total_next;
       sent          <= sent_next;
@@ -269,6 +297,7 @@ module pal_coal (
       dup_owed      <= dup_owed_next;
       coal_count    <= coal_count_next;
       refresh_count <= refresh_count_next;
+      class_wait    <= class_wait_next;
     end
   end
 
@@ -286,7 +315,7 @@ module pal_coal (
       co_cred0 <= {1'b1, rotate_next, total_next[rotate_next*TW+:TW]};
       co_cred1 <= {1'b1, cred1_class, total_next[cred1_class*TW+:TW]};
       co_ctrl_req <= active & ~lk_flush & (nak_next |
-          (news_next & (coal_count_next >= lk_cfg_coal_bound)) |
+          (ack_news_next & (coal_count_next >= lk_cfg_coal_bound)) | (|class_due) |
           (refresh_count_next >= lk_cfg_refresh));
     end
   end

@@ -76,6 +76,7 @@ module tb;
   bit    m_nak;
   bit    m_dup;
   int    m_coal;
+  int    m_wait[CLASSES];
   int    m_refresh;
   bit    m_req;
   int    m_ledger_sent[CLASSES];
@@ -93,6 +94,7 @@ module tb;
   int    take_max;
   int    take_wait;
   bit    take_off;
+  bit    take_now;
   int    nak_pct;
   int    ack_pct;
   int    send_pct;
@@ -153,6 +155,7 @@ module tb;
       m_avail[c]       = 0;
       far_total[c]     = 0;
       since_sent[c]    = 0;
+      m_wait[c]        = 0;
     end
     m_age.delete();
     m_rotate   = 0;
@@ -197,10 +200,21 @@ module tb;
     bit active;
     bit news;
     bit news_next;
-    bit pend[CLASSES];
+    bit due;
+    bit was_pending[CLASSES];
+    bit carried[CLASSES];
     int q[$];
     active = (lk_state == LK_ACTIVE);
-    news   = (m_ack != m_ack_sent) || (m_age.size() != 0) || m_dup;
+    news   = (m_ack != m_ack_sent) || m_dup;
+    for (int c = 0; c < CLASSES; c++) begin
+      was_pending[c] = 1'b0;
+      carried[c] = 1'b0;
+    end
+    foreach (m_age[i]) was_pending[m_age[i]] = 1'b1;
+    if (pk_fields_take) begin
+      carried[co_cred0[14:12]] = 1'b1;
+      carried[co_cred1[14:12]] = 1'b1;
+    end
 
     if (lk_flush) begin
       for (int c = 0; c < CLASSES; c++) begin
@@ -226,8 +240,10 @@ module tb;
       m_nak = rc_nak_req || (m_nak && !pk_fields_take);
       m_dup = rc_dup || (m_dup && !pk_fields_take);
 
-      // Pending classes keep their age; new ones join at the back
-      foreach (m_age[i]) if (m_total[m_age[i]] != m_sent[m_age[i]]) q.push_back(m_age[i]);
+      // Pending classes keep their age. New ones, and those still pending
+      // after a take carried them, join at the back.
+      foreach (m_age[i])
+      if (m_total[m_age[i]] != m_sent[m_age[i]] && !carried[m_age[i]]) q.push_back(m_age[i]);
       for (int c = 0; c < CLASSES; c++) begin
         bit found;
         found = 1'b0;
@@ -252,13 +268,20 @@ module tb;
       m_avail[c] = (out > limit_of(c)) ? 0 : limit_of(c) - out;
     end
 
-    // Control flit timers
+    // Control flit timers. The ack rides every flit, a total only the
+    // flits that carry its class.
     if (pk_fields_take || lk_flush || !news) m_coal = 0;
     else if (m_coal < 65535) m_coal++;
     if (pk_fields_take || lk_flush || !active) m_refresh = 0;
     else if (m_refresh < 65535) m_refresh++;
-    news_next = (m_ack != m_ack_sent) || (m_age.size() != 0) || m_dup;
-    m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) ||
+    due = 1'b0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (lk_flush || carried[c] || !was_pending[c]) m_wait[c] = 0;
+      else if (m_wait[c] < 65535) m_wait[c]++;
+    end
+    foreach (m_age[i]) if (m_wait[m_age[i]] >= lk_cfg_coal_bound) due = 1'b1;
+    news_next = (m_ack != m_ack_sent) || m_dup;
+    m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) || due ||
                                     m_refresh >= lk_cfg_refresh);
   endtask
 
@@ -286,7 +309,8 @@ module tb;
       do rb_release_class = 3'($urandom); while (!release_mask[rb_release_class]);
       rc_nak_req = ($urandom % 1000) < nak_pct;
       rc_dup = ($urandom % 1000) < nak_pct;
-      if (take_off) pk_fields_take = 1'b0;
+      if (take_now) pk_fields_take = 1'b1;
+      else if (take_off) pk_fields_take = 1'b0;
       else if (take_wait > 0) begin
         take_wait--;
         pk_fields_take = 1'b0;
@@ -494,6 +518,107 @@ module tb;
     want_bound   = 16'd8;
     want_refresh = 16'd64;
     end_case("coalescing bound and refresh timing");
+
+    begin_case("class carried while it changes again");
+    for (int i = 0; i < 8; i++) begin
+      int a;
+      int b;
+      settle();
+      a = (m_rotate + 3 + i % 3) % CLASSES;
+      b = (m_rotate + 6 - i % 2) % CLASSES;
+      // Class b changes before class a
+      release_pct  = 100;
+      release_mask = 8'h01 << b;
+      step();
+      release_mask = 8'h01 << a;
+      step();
+      release_pct = 0;
+      run(2);
+      if (co_cred1[14:12] != b) fail($sformatf("entry 1 carries class %0d, not %0d", co_cred1[14:12], b));
+      // A take carries class b while it changes again
+      release_pct  = 100;
+      release_mask = 8'h01 << b;
+      take_now     = 1'b1;
+      step();
+      take_now    = 1'b0;
+      release_pct = 0;
+      run(1);
+      if (co_cred1[14:12] != a)
+        fail($sformatf("after the take entry 1 carries class %0d, not the older class %0d",
+                       co_cred1[14:12], a));
+    end
+    end_case("class carried while it changes again");
+
+    begin_case("several totals due together");
+    for (int b = 0; b < 2; b++) begin
+      int bound;
+      int rel[CLASSES];
+      int value[CLASSES];
+      int carried_at[CLASSES];
+      int countdown;
+      int last_take;
+      int left;
+      settle();
+      bound = (b == 0) ? 39 : 64;
+      want_bound = 16'(bound);
+      want_refresh = 16'hFFFF;
+      run(2);
+      for (int c = 0; c < CLASSES; c++) begin
+        rel[c] = -1;
+        carried_at[c] = -1;
+      end
+
+      // Release classes 2 to 5 within six cycles
+      for (int k = 0; k < 6; k++) begin
+        release_pct  = (k == 2 || k == 4) ? 0 : 100;
+        release_mask = 8'h04 << ((k < 2) ? k : k / 2 + 1);
+        step();
+        if (rb_release_valid) begin
+          rel[rb_release_class]   = cycle;
+          value[rb_release_class] = m_total[rb_release_class];
+        end
+      end
+      release_pct = 0;
+
+      // Stand in for the packer: take the fields three cycles after a
+      // request, at most once in four cycles. A total that has waited the
+      // bound must keep the request up until a flit carries it.
+      countdown = 0;
+      last_take = cycle;
+      left = 4;
+      for (int i = 0; i < bound + 200 && left > 0; i++) begin
+        for (int c = 2; c < 6; c++) begin
+          if (carried_at[c] < 0 && cycle - rel[c] >= bound + 1 && !co_ctrl_req)
+            fail($sformatf("class %0d has waited %0d cycles without a request", c, cycle - rel[c]));
+        end
+        take_now = 1'b0;
+        if (countdown > 0) begin
+          countdown--;
+          take_now = (countdown == 0);
+        end else if (co_ctrl_req && cycle - last_take >= 3) countdown = 3;
+        step();
+        if (pk_fields_take) begin
+          last_take = cycle;
+          for (int c = 2; c < 6; c++) begin
+            if (carried_at[c] < 0 && ((co_cred0[14:12] == c && co_cred0[11:0] == value[c]) ||
+                                      (co_cred1[14:12] == c && co_cred1[11:0] == value[c]))) begin
+              carried_at[c] = cycle;
+              left--;
+            end
+          end
+        end
+      end
+      take_now = 1'b0;
+      for (int c = 2; c < 6; c++) begin
+        if (carried_at[c] < 0) fail($sformatf("class %0d total never carried", c));
+        else
+          $display("  bound %0d: class %0d carried %0d cycles after its release", bound, c,
+                   carried_at[c] - rel[c]);
+      end
+    end
+    want_bound   = 16'd8;
+    want_refresh = 16'd64;
+    end_case("several totals due together");
 
     begin_case("NAK handling");
     for (int i = 0; i < 20; i++) begin
