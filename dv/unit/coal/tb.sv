@@ -501,6 +501,18 @@ module tb;
       if (cycle - t0 != want_bound + 1) fail("coalescing request at the wrong cycle");
       pk_fields_take = 1'b0;
     end
+    for (int b = 0; b < 4; b++) begin
+      settle();
+      want_bound   = 16'(b * 7 + 1);
+      want_refresh = 16'hFFFF;
+      ack_pct      = 100;
+      run(1);
+      t0 = cycle;
+      ack_pct = 0;
+      while (!co_ctrl_req && cycle - t0 < 200) run(1);
+      $display("  bound %0d: request %0d cycles after the ack advance", want_bound, cycle - t0);
+      if (cycle - t0 != want_bound + 1) fail("ack coalescing request at the wrong cycle");
+    end
     for (int r = 1; r < 4; r++) begin
       settle();
       want_bound = 16'hFFFF;
