@@ -757,9 +757,12 @@ class pal_test_flush_ack_range extends pal_test_base;
     load(0, 60, 4);
     load(1, 60, 4);
     cycles(2000);
+    reset_side(0, 100, 0);
+
+    // B's NAK for the flit that the reset cut short has left by now
+    while (env.model[1].nak_wanted > 0) cycles(1);
     env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_before);
     env.apb[1].read_counter(PAL_CNT_HDR_ERR, hdr_before);
-    reset_side(0, 100, 0);
 
     // Watch B's flush from A's INIT on
     while (env.model[1].state == M_ACTIVE) cycles(1);
