@@ -610,9 +610,10 @@ Tests
      - A 13-cycle channel, both directions at 60% load. A is reset for
        100 cycles, so that B's flush of 96 unacked flits still runs when
        the handshake completes.
-     - STATUS of B reads FLUSH and ACTIVE together at least once. B's
-       HDR_ERR and NAK_SENT do not change and A's REWIND stays 0. HDR_ERR
-       equals the model's.
+     - STATUS of B reads FLUSH and ACTIVE together at least once. From
+       the NAK for the flit that the reset cut short onwards, B's HDR_ERR
+       and NAK_SENT do not change and A's REWIND stays 0. HDR_ERR equals
+       the model's.
    * - ``reinit_in_flush``
      - A's window filled by dropping B's normal flits, then a software
        re-init of A. Later the same with a software re-init of B, so that
