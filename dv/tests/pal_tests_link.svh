@@ -759,7 +759,7 @@ class pal_test_flush_ack_range extends pal_test_base;
     cycles(2000);
     reset_side(0, 100, 0);
 
-    // B's NAK for the flit that the reset cut short has left by now
+    // Wait for B's NAK of the flit that the reset cut short
     while (env.model[1].nak_wanted > 0) cycles(1);
     env.apb[1].read_counter(PAL_CNT_NAK_SENT, naks_before);
     env.apb[1].read_counter(PAL_CNT_HDR_ERR, hdr_before);
