@@ -453,8 +453,8 @@ Packer and replay controller (``pal_rpl``)
        cycle later.
    * - ``rp_oldest``
      - Oldest unacked sequence number (``rp_next_seq`` when none is
-       unacked). The valid ack range is ``rp_oldest - 1`` to
-       ``rp_next_seq - 1``, modulo the sequence space.
+       unacked). Outside a flush walk the valid ack range is
+       ``rp_oldest - 1`` to ``rp_next_seq - 1``, modulo the sequence space.
    * - ``rp_unacked``, ``rp_ack_progress``, ``rp_retrain_req``
      - Some flit is unacked; an ack freed at least one descriptor (pulse);
        rewinds since the last ack progress exceed the replay threshold
@@ -464,7 +464,9 @@ Packer and replay controller (``pal_rpl``)
        cells freed as lost by a flush in this cycle.
    * - ``rp_flush_busy``
      - The flush walk over the descriptor ring is running. The window stays
-       shut until it ends.
+       shut until it ends. The walk still holds the old session's numbers,
+       but the new session has sent nothing yet, so while it runs the
+       receive checker takes only the all-ones ack as in range.
 
 Packer, coalescer (``pal_coal``) and link control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,9 +482,10 @@ Packer, coalescer (``pal_coal``) and link control
    * - ``pk_fields_take``
      - Pulse in the cycle in which the packer latches the four fields above
        into a flit that will be sent (data or normal control). The
-       coalescer then clears the NAK, advances the credit rotation and
-       restarts its coalescing timer. The fields change no earlier than the
-       next cycle.
+       coalescer then clears the NAK, advances the credit rotation,
+       restarts its ack timer and restarts the wait of the two classes
+       carried. Every other pending total keeps its wait. The fields change
+       no earlier than the next cycle.
    * - ``co_ctrl_req``
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
