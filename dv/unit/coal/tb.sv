@@ -546,7 +546,8 @@ module tb;
       step();
       release_pct = 0;
       run(2);
-      if (co_cred1[14:12] != b) fail($sformatf("entry 1 carries class %0d, not %0d", co_cred1[14:12], b));
+      if (co_cred1[14:12] != b)
+        fail($sformatf("entry 1 carries class %0d, not %0d", co_cred1[14:12], b));
       // A take carries class b while it changes again
       release_pct  = 100;
       release_mask = 8'h01 << b;
@@ -593,8 +594,8 @@ module tb;
       release_pct = 0;
 
       // Stand in for the packer: take the fields three cycles after a
-      // request, at most once in four cycles. A total that has waited the
-      // bound must keep the request up until a flit carries it.
+      // request seen three or more cycles after the last take. A total that
+      // has waited the bound must keep the request up until a flit carries it.
       countdown = 0;
       last_take = cycle;
       left = 4;
