@@ -668,13 +668,9 @@ the bridge sends a normal control flit in ACTIVE when one of these holds:
 * no flit has carried the fields for REFRESH cycles.
 
 A control flit never delays a ready data flit. With the link otherwise
-idle, an ack, or a changed total that is the only one due, therefore
-leaves within COAL_BOUND cycles plus the packer latency (at most 12
-cycles), and a normal control flit leaves at least once every REFRESH
-cycles plus that latency. A flit carries only one chosen total (entry 1)
-besides the rotating entry 0, so totals that are due together leave in
-order of age in consecutive normal control flits, the n-th oldest in the
-n-th flit at the latest.
+idle, a changed total or ack therefore leaves within COAL_BOUND cycles
+plus the packer latency (at most 12 cycles), and a normal control flit
+leaves at least once every REFRESH cycles plus that latency.
 
 Transmit sequence and window
 ----------------------------
