@@ -28,11 +28,19 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
 # Known issues: tests that fail for a reason listed in the README's known
 # issues, named kind-name (for example fltop-uncorrectable). A failed run of
 # one of them counts as a known failure, which does not fail its goal, only
-# when it finished and each of its "failures of:" lines matches
-# KNOWN_KINDS_<kind>-<name>, a pattern anchored at both ends so that any
-# other kind of failure in the same run fails it. A block's include adds
-# its own.
+# when it finished, each of its "failures of:" lines matches
+# KNOWN_KINDS_<kind>-<name>, a pattern anchored at both ends, and each error
+# line of the simulator (a bench error, a failed assertion or checker, the
+# verdict) matches KNOWN_ERRORS_<kind>-<name>. Any other failure in the
+# same run therefore fails it. A block's include adds its own.
 KNOWN_FAIL :=
+
+# Whether log $(2) of a failed run of test $(1) holds only its listed known
+# failure
+known_only = echo " $(KNOWN_FAIL) " | grep -q " $(1) " \
+	  && grep -q 'failures of:' $(2) \
+	  && ! grep 'failures of:' $(2) | grep -v -E -q '$(KNOWN_KINDS_$(1))' \
+	  && ! grep -E '^(ERROR|FATAL):' $(2) | grep -v -E -q '$(or $(KNOWN_ERRORS_$(1)),^$$)'
 
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
@@ -135,9 +143,7 @@ $(BUILD)/test/%.result: FORCE
 	elif $(TIME_JOB) $(call sim_run,$$list,tb,$(call run_seed,$*)) $(call run_args,$*) \
 	     $(sim_flags_$(call run_name,$*)) > $$log 2>&1; then \
 	  echo "PASS $$verdict" > $@; \
-	elif echo " $(KNOWN_FAIL) " | grep -q " $(call run_test,$*) " \
-	  && grep -q '^failures of:' $$log \
-	  && ! grep '^failures of:' $$log | grep -v -E -q '$(KNOWN_KINDS_$(call run_test,$*))'; then \
+	elif $(call known_only,$(call run_test,$*),$$log); then \
 	  echo "KNOWN FAIL $$verdict, a listed known issue (see $$log)" > $@; \
 	else echo "FAIL $$verdict (see $$log)" > $@; fi; \
 	cat $@

@@ -22,13 +22,10 @@ TM_SEEDS_qm ?= 1 2 3
 TM_SEEDS_random ?= 1 2 3 4 5 6
 TM_SEEDS_latency ?= 1 2 3
 
-# Known issues: tests that fail for a reason listed in the README's known
-# issues. A run of one of them counts as a known failure, which does not
-# fail tm-test, only when it finished and each of its "failures of:" lines
-# matches TM_KNOWN_KINDS_<name>, a pattern anchored at both ends so that any
-# other kind of failure in the same run fails it.
-TM_KNOWN_FAIL := port_rate
-TM_KNOWN_KINDS_port_rate := failures of: 65-byte target$$
+# Known issues, listed as the Makefile's KNOWN_FAIL describes
+KNOWN_FAIL += tmtop-port_rate
+KNOWN_KINDS_tmtop-port_rate := failures of: 65-byte target$$
+KNOWN_ERRORS_tmtop-port_rate := : test port_rate failed$$
 
 # Scheduler with port outputs, and the port outputs alone
 TM_TESTS += sch out
@@ -39,15 +36,17 @@ TM_SEEDS_out := 1 2 3
 # delay, and only its gap check may fail
 TM_TESTS += out_late
 TM_SEEDS_out_late := 1
-TM_KNOWN_FAIL += out_late
-TM_KNOWN_KINDS_out_late := failures of: no gap$$
+KNOWN_FAIL += tmunit-out_late
+KNOWN_KINDS_tmunit-out_late := failures of: no gap$$
+KNOWN_ERRORS_tmunit-out_late := dropped TVALID on [0-9]+ cycles inside packets$$|: pal_tm_out: TVALID dropped inside a packet$$|: FAIL: pal_tm_out unit test, [0-9]+ errors$$
 
 # Known issue: sch_dwrr runs the DWRR, jumbo-quantum and strict priority
 # phases alone, on a seed where a class misses its share by over 2%
 TM_TESTS += sch_dwrr
 TM_SEEDS_sch_dwrr := 9 10
-TM_KNOWN_FAIL += sch_dwrr
-TM_KNOWN_KINDS_sch_dwrr := failures of: dwrr share$$
+KNOWN_FAIL += tmunit-sch_dwrr
+KNOWN_KINDS_tmunit-sch_dwrr := failures of: dwrr share$$
+KNOWN_ERRORS_tmunit-sch_dwrr := has [0-9.]+% of the bytes, its quantum [0-9.]+%$$|: FAIL: pal_tm_sch with pal_tm_out unit test, [0-9]+ errors$$
 
 # Top-level tests, chosen by +test=<name> in dv/tm/top and run as tmtop-<name>
 TM_TOP_TESTS := smoke latency ingress_rate port_rate incast dwrr shaper pause lossy_settle \
@@ -173,10 +172,8 @@ $(BUILD)/tmtest/%.result: FORCE
 	if [ ! -f $$list ]; then echo "FAIL $$kind $$name seed $$seed (no $$list)" > $@; \
 	elif $(TIME_JOB) $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/tmtest/$*.log 2>&1; then \
 	  echo "PASS $$kind $$name seed $$seed" > $@; \
-	elif echo " $(TM_KNOWN_FAIL) " | grep -q " $$name " \
-	  && grep -q 'checks failed' $(BUILD)/tmtest/$*.log \
-	  && grep -q 'failures of:' $(BUILD)/tmtest/$*.log \
-	  && ! grep 'failures of:' $(BUILD)/tmtest/$*.log | grep -v -E -q '$(TM_KNOWN_KINDS_$(word 2,$(subst -, ,$*)))'; then \
+	elif grep -q 'checks failed' $(BUILD)/tmtest/$*.log \
+	  && $(call known_only,$(word 1,$(subst -, ,$*))-$(word 2,$(subst -, ,$*)),$(BUILD)/tmtest/$*.log); then \
 	  echo "KNOWN FAIL $$kind $$name seed $$seed, a listed known issue (see $(BUILD)/tmtest/$*.log)" > $@; \
 	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/tmtest/$*.log)" > $@; fi; \
 	cat $@

@@ -25,11 +25,14 @@ failed check counts, and the first eight failures of each kind are printed
 with the phase and cycle. A cycle watchdog ends a hung test as a failure.
 Add ``+trace`` to the buffer test to print every take and free.
 
-A test listed in ``TM_KNOWN_FAIL`` is a known issue. ``make tm-test`` runs
-it and prints a failing run as ``KNOWN FAIL``, which does not fail the
-target, but only when the run finished and every kind of failure it
-printed matches the test's ``TM_KNOWN_KINDS_<name>``. Any other failure of
-that test, a watchdog expiry included, fails the target.
+A test listed in ``KNOWN_FAIL`` (as ``tmunit-<name>`` or ``tmtop-<name>``)
+is a known issue. ``make tm-test`` runs it and prints a failing run as
+``KNOWN FAIL``, which does not fail the target, but only when the run
+finished, every kind of failure it printed matches the test's
+``KNOWN_KINDS_<test>``, and every error line of the simulator (a check, an
+assertion or bound checker, the verdict) matches its
+``KNOWN_ERRORS_<test>``. Any other failure of that test, a watchdog expiry
+or a checker that fires for another reason included, fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -761,7 +764,7 @@ Known issues
   later, seed 9 passes and seed 10 fails (class 7 of port 3 is 2.20 points off), so the
   test runs both seeds. It runs the sch testbench's dwrr, dwrr_jumbo and
   sp phases alone
-  (``SCH_PHASES=4``) and is listed in ``TM_KNOWN_FAIL`` with the kind
+  (``SCH_PHASES=4``) and is listed in ``KNOWN_FAIL`` with the kind
   ``dwrr share``. ``tmunit-sch`` passes on its seeds, but leaves class 7,
   the class with the largest quantum, 1.0 point below its share on
   average, and its Verilator build fails the same check on seed 1 (2.08
@@ -773,7 +776,7 @@ Known issues
   shown for a delay of W on the third cell only. With W on two reads in a
   row, the fourth cell is held in cycle s + 27 and is due in s + 25. The
   specification is silent on consecutive delays. The test is listed in
-  ``TM_KNOWN_FAIL`` with the kind ``no gap``. With ``pal_tm_sch``
+  ``KNOWN_FAIL`` with the kind ``no gap``. With ``pal_tm_sch``
   in the loop, the aligned phases did not produce such a pair of delays.
 
 Both testbenches build with Verilator 5.052 (``--binary --timing
@@ -1003,7 +1006,7 @@ Known issues and limits of the top-level tests
   gaps of 1 to 6 cycles between packets once the read engine serves all
   eight ports, 94.11% at worst against 99% (seed 1). The test reports
   this miss under the failure kind ``65-byte target``, and it is listed in
-  ``TM_KNOWN_FAIL`` with a pattern that accepts that kind alone, so any
+  ``KNOWN_FAIL`` with a pattern that accepts that kind alone, so any
   other failure of the run, including a miss at 64 bytes or mixed sizes,
   fails ``tm-test``.
 * ``latency`` missed its target on seeds 3 to 6 (13 and 14 cycles): each

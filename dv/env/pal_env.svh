@@ -6,6 +6,7 @@ class pal_env;
   bit trace;
   bit pre_reset;
   int errors;
+  int error_kinds[string];
 
   virtual pal_clk_if clk_vif;
 
@@ -61,8 +62,10 @@ class pal_env;
     return clk_vif.cycle;
   endfunction
 
-  function void fail(string msg);
+  function void fail(string msg, string kind = "check");
     errors++;
+    if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
+    error_kinds[kind]++;
     $error("[%0d] %s", now(), msg);
   endfunction
 

@@ -20,8 +20,8 @@ class pal_test_base;
   virtual task body();
   endtask
 
-  function void fail(string msg);
-    env.fail(msg);
+  function void fail(string msg, string kind = "check");
+    env.fail(msg, kind);
   endfunction
 
   function void progress(string msg);
@@ -509,7 +509,13 @@ class pal_test_base;
       $display("%s: PASS", name);
       $finish;
     end else begin
+      string kinds;
+      kinds = "";
+      foreach (env.error_kinds[k]) kinds = {kinds, " ", k};
+      if (model_errors != 0) kinds = {kinds, " model"};
+      if (sb_errors != 0) kinds = {kinds, " scoreboard"};
       $display("%s: FAIL", name);
+      $display("failures of:%s", kinds);
       $fatal(1, "%s failed", name);
     end
   endtask

@@ -510,15 +510,17 @@ class pal_test_coal_due extends pal_test_base;
                sent
                ));
       if (sent >= 0 && sent - freed[c] > worst) worst = int'(sent - freed[c]);
-      if (sent < 0 || sent - freed[c] > bound + COAL_LATENCY_MAX)
+      if (sent < 0)
+        fail($sformatf("COAL_BOUND %0d: class %0d total %0d never sent", bound, c, total[c]));
+      else if (sent - freed[c] > bound + COAL_LATENCY_MAX)
         fail($sformatf(
              "COAL_BOUND %0d: class %0d total %0d sent %0d cycles after its cell left (limit %0d)",
              bound,
              c,
              total[c],
-             sent < 0 ? -1 : sent - freed[c],
+             sent - freed[c],
              bound + COAL_LATENCY_MAX
-             ));
+             ), "coalescing bound");
     end
     progress($sformatf("COAL_BOUND %0d: last new total sent %0d cycles after its cell left (limit %0d)", bound, worst, bound + COAL_LATENCY_MAX));
   endtask
