@@ -15,6 +15,7 @@ module pal_coal_chk (
     input logic [15:0] co_cred0,
     input logic [15:0] co_cred1,
     input logic        co_ctrl_req,
+    input logic        co_ctrl_more,
     input logic [95:0] co_credit_avail,
     input logic [95:0] co_ledger_sent,
     input logic [95:0] co_ledger_rcvd,
@@ -143,6 +144,13 @@ module pal_coal_chk (
       lk_flush
   ) |-> co_ctrl_req);
 
+  // One more control flit is asked for only within a request
+  a_more_req :
+  assert property (@(posedge clk) disable iff (!rst_n) co_ctrl_more |-> co_ctrl_req);
+
+  c_more :
+  cover property (@(posedge clk) disable iff (!rst_n) co_ctrl_more);
+
   c_clamped :
   cover property (@(posedge clk) disable iff (!rst_n) co_credit_avail[11:0] == 12'd0);
 
@@ -163,6 +171,7 @@ bind pal_coal pal_coal_chk u_coal_chk (
     .co_cred0           (co_cred0),
     .co_cred1           (co_cred1),
     .co_ctrl_req        (co_ctrl_req),
+    .co_ctrl_more       (co_ctrl_more),
     .co_credit_avail    (co_credit_avail),
     .co_ledger_sent     (co_ledger_sent),
     .co_ledger_rcvd     (co_ledger_rcvd),

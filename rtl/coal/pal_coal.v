@@ -24,6 +24,7 @@ module pal_coal (
     co_cred0,
     co_cred1,
     co_ctrl_req,
+    co_ctrl_more,
     co_credit_avail,
     co_ledger_sent,
     co_ledger_rcvd
@@ -66,6 +67,7 @@ module pal_coal (
   output reg [PAL_CRED_ENTRY_W-1:0] co_cred0;
   output reg [PAL_CRED_ENTRY_W-1:0] co_cred1;
   output reg co_ctrl_req;
+  output reg co_ctrl_more;
   output reg [PAL_CLASSES*PAL_TOTAL_W-1:0] co_credit_avail;
   output wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent;
   output wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd;
@@ -131,6 +133,8 @@ module pal_coal (
   reg     [PAL_TIMER_W-1:0] wait_now;
   reg     [         NC-1:0] carried;
   reg     [         NC-1:0] class_due;
+  reg                       due_one;
+  reg                       due_two;
   reg                       dup_owed;
   wire                      dup_owed_next;
   wire    [  PAL_SEQ_W-1:0] ack_sent_next;
@@ -248,6 +252,21 @@ module pal_coal (
     end
   end
 
+  // Find two due totals outside entry 0. A total waits for as long as it
+  // has been pending or since it was last carried, which is also the age
+  // order of entry 1, so entry 1 takes a due total if there is one and only
+  // a second one is left out. Counting keeps this off the entry 1 pick.
+  always @(*) begin
+    due_one = 1'b0;
+    due_two = 1'b0;
+    for (c = 0; c < NC; c = c + 1) begin
+      if (class_due[c] && candidate[c]) begin
+        due_two = due_two | due_one;
+        due_one = 1'b1;
+      end
+    end
+  end
+
   assign refresh_count_next = (pk_fields_take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
       (refresh_count == TIMER_MAX) ? refresh_count : refresh_count + 1'b1;
 
@@ -304,11 +323,12 @@ module pal_coal (
   // Register the fields for the next flit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      co_ack_seq  <= NO_ACK;
-      co_nak      <= 1'b0;
-      co_cred0    <= ENTRY0_RST;
-      co_cred1    <= ENTRY1_RST;
-      co_ctrl_req <= 1'b0;
+      co_ack_seq   <= NO_ACK;
+      co_nak       <= 1'b0;
+      co_cred0     <= ENTRY0_RST;
+      co_cred1     <= ENTRY1_RST;
+      co_ctrl_req  <= 1'b0;
+      co_ctrl_more <= 1'b0;
     end else begin
       co_ack_seq <= rc_ack_local;
       co_nak <= nak_next;
@@ -317,6 +337,10 @@ module pal_coal (
       co_ctrl_req <= active & ~lk_flush & (nak_next |
           (ack_news_next & (coal_count_next >= lk_cfg_coal_bound)) | (|class_due) |
           (refresh_count_next >= lk_cfg_refresh));
+      // Ask for a further flit while a due total is left out of the fields
+      // now offered. The packer commits the next control flit before the
+      // take of these fields reaches this unit.
+      co_ctrl_more <= active & ~lk_flush & due_two;
     end
   end
 

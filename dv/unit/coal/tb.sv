@@ -31,6 +31,7 @@ module tb;
   wire  [15:0] co_cred0;
   wire  [15:0] co_cred1;
   wire         co_ctrl_req;
+  wire         co_ctrl_more;
   wire  [95:0] co_credit_avail;
   wire  [95:0] co_ledger_sent;
   wire  [95:0] co_ledger_rcvd;
@@ -61,6 +62,7 @@ module tb;
       .co_cred0           (co_cred0),
       .co_cred1           (co_cred1),
       .co_ctrl_req        (co_ctrl_req),
+      .co_ctrl_more       (co_ctrl_more),
       .co_credit_avail    (co_credit_avail),
       .co_ledger_sent     (co_ledger_sent),
       .co_ledger_rcvd     (co_ledger_rcvd)
@@ -79,6 +81,7 @@ module tb;
   int    m_wait[CLASSES];
   int    m_refresh;
   bit    m_req;
+  bit    m_more;
   int    m_ledger_sent[CLASSES];
   int    m_ledger_rcvd[CLASSES];
   int    m_avail[CLASSES];
@@ -165,6 +168,7 @@ module tb;
     m_coal     = 0;
     m_refresh  = 0;
     m_req      = 1'b0;
+    m_more     = 1'b0;
   endtask
 
   // Compare every output with the model
@@ -177,6 +181,8 @@ module tb;
     if (co_cred1 != want_cred1())
       fail($sformatf("co_cred1 %h, expected %h", co_cred1, want_cred1()));
     if (co_ctrl_req != m_req) fail($sformatf("co_ctrl_req %0d, expected %0d", co_ctrl_req, m_req));
+    if (co_ctrl_more != m_more)
+      fail($sformatf("co_ctrl_more %0d, expected %0d", co_ctrl_more, m_more));
     for (int c = 0; c < CLASSES; c++) begin
       if (avail_of(c) != m_avail[c])
         fail($sformatf("class %0d credit %0d, expected %0d", c, avail_of(c), m_avail[c]));
@@ -201,6 +207,8 @@ module tb;
     bit news;
     bit news_next;
     bit due;
+    bit due_left;
+    logic [15:0] next_cred1;
     bit was_pending[CLASSES];
     bit carried[CLASSES];
     int q[$];
@@ -280,9 +288,18 @@ module tb;
       else if (m_wait[c] < 65535) m_wait[c]++;
     end
     foreach (m_age[i]) if (m_wait[m_age[i]] >= lk_cfg_coal_bound) due = 1'b1;
+
+    // A due total outside both entries of the next take wants one more flit
+    next_cred1 = want_cred1();
+    due_left = 1'b0;
+    foreach (m_age[i])
+    if (m_wait[m_age[i]] >= lk_cfg_coal_bound && m_age[i] != m_rotate &&
+        m_age[i] != int'(next_cred1[14:12]))
+      due_left = 1'b1;
     news_next = (m_ack != m_ack_sent) || m_dup;
     m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) || due ||
                                     m_refresh >= lk_cfg_refresh);
+    m_more = active && !lk_flush && due_left;
   endtask
 
   // One cycle: drive inputs, check outputs, advance the model
@@ -571,6 +588,7 @@ module tb;
       int countdown;
       int last_take;
       int left;
+      int more_cycles;
       settle();
       bound = (b == 0) ? 39 : 64;
       want_bound = 16'(bound);
@@ -599,7 +617,9 @@ module tb;
       countdown = 0;
       last_take = cycle;
       left = 4;
+      more_cycles = 0;
       for (int i = 0; i < bound + 200 && left > 0; i++) begin
+        if (co_ctrl_more) more_cycles++;
         for (int c = 2; c < 6; c++) begin
           if (carried_at[c] < 0 && cycle - rel[c] >= bound + 1 && !co_ctrl_req)
             fail($sformatf("class %0d has waited %0d cycles without a request", c, cycle - rel[c]));
@@ -622,6 +642,8 @@ module tb;
         end
       end
       take_now = 1'b0;
+      $display("  bound %0d: a further control flit asked for in %0d cycles", bound, more_cycles);
+      if (more_cycles == 0) fail("four due totals never asked for a further control flit");
       for (int c = 2; c < 6; c++) begin
         if (carried_at[c] < 0) fail($sformatf("class %0d total never carried", c));
         else
