@@ -492,6 +492,14 @@ Packer, coalescer (``pal_coal``) and link control
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
        data flit is ready, and ``pk_fields_take`` clears it.
+   * - ``co_ctrl_more``
+     - A due total is left out of the two credit entries now offered, so a
+       control flit is wanted even after the next take. A flit takes the
+       fields 5 cycles after its commit, one cycle after the next flit
+       boundary, so at that boundary ``co_ctrl_req`` still counts what the
+       flit in the pipeline will carry. While the pipeline holds a flit the
+       packer commits a normal control flit on this signal instead, and
+       control flits can then leave 4 cycles apart.
    * - ``co_credit_avail[c]``
      - Far-end credit of class ``c`` in cells, never below zero or above the
        limit. It reflects ``pk_sent_*`` from the next cycle on.

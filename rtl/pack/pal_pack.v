@@ -13,6 +13,7 @@ module pal_pack (
     co_cred0,
     co_cred1,
     co_ctrl_req,
+    co_ctrl_more,
     rp_window_open,
     rp_next_seq,
     rp_send_seq,
@@ -86,6 +87,7 @@ module pal_pack (
   input wire [PAL_CRED_ENTRY_W-1:0] co_cred0;
   input wire [PAL_CRED_ENTRY_W-1:0] co_cred1;
   input wire co_ctrl_req;
+  input wire co_ctrl_more;
   input wire rp_window_open;
   input wire [PAL_SEQ_W-1:0] rp_next_seq;
   input wire [PAL_SEQ_W-1:0] rp_send_seq;
@@ -203,6 +205,7 @@ module pal_pack (
       .adm_q_eop(adm_q_eop),
       .co_credit_avail(co_credit_avail),
       .co_ctrl_req(co_ctrl_req),
+      .co_ctrl_more(co_ctrl_more),
       .rp_window_open(rp_window_open),
       .rp_next_seq(rp_next_seq),
       .rp_send_seq(rp_send_seq),

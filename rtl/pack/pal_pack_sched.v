@@ -8,6 +8,7 @@ module pal_pack_sched (
     adm_q_eop,
     co_credit_avail,
     co_ctrl_req,
+    co_ctrl_more,
     rp_window_open,
     rp_next_seq,
     rp_send_seq,
@@ -102,6 +103,7 @@ module pal_pack_sched (
   input wire [PAL_CLASSES*PAL_HEAD_VIS-1:0] adm_q_eop;
   input wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_credit_avail;
   input wire co_ctrl_req;
+  input wire co_ctrl_more;
   input wire rp_window_open;
   input wire [PAL_SEQ_W-1:0] rp_next_seq;
   input wire [PAL_SEQ_W-1:0] rp_send_seq;
@@ -318,9 +320,14 @@ module pal_pack_sched (
   wire replay_go = can_commit && replay_sel && hold_clear;
   wire new_go = can_commit && new_sel && hold_clear;
 
-  // A class that shows only in this cycle still holds back a control flit
+  // A flit still in the pipeline takes the fields a cycle after this boundary,
+  // so the request then says nothing of the flit after it. Commit a control
+  // flit behind it only on the request for one more, which leaves out the
+  // totals that the fields now offered carry. A class that shows only in
+  // this cycle still holds back a control flit.
+  wire ctrl_wanted = pipe_busy ? co_ctrl_more : co_ctrl_req;
   wire normal_go = can_commit && !ctrl_go && !new_go && data_state && !data_ready &&
-      co_ctrl_req && !pipe_busy && hold_clear;
+      ctrl_wanted && hold_clear;
   assign job_go = ctrl_go || replay_go || new_go || normal_go || ahead_go;
   assign job_ahead = ahead_sel;
 

@@ -168,6 +168,7 @@ module pal_bridge (
     wire [PAL_CRED_ENTRY_W-1:0] co_cred0;
     wire [PAL_CRED_ENTRY_W-1:0] co_cred1;
     wire co_ctrl_req;
+    wire co_ctrl_more;
     wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_credit_avail;
     wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_sent;
     wire [PAL_CLASSES*PAL_TOTAL_W-1:0] co_ledger_rcvd;
@@ -224,6 +225,7 @@ module pal_bridge (
         .co_cred0(co_cred0),
         .co_cred1(co_cred1),
         .co_ctrl_req(co_ctrl_req),
+        .co_ctrl_more(co_ctrl_more),
         .rp_window_open(rp_window_open),
         .rp_next_seq(rp_next_seq),
         .rp_send_seq(rp_send_seq),
@@ -383,6 +385,7 @@ module pal_bridge (
         .co_cred0(co_cred0),
         .co_cred1(co_cred1),
         .co_ctrl_req(co_ctrl_req),
+        .co_ctrl_more(co_ctrl_more),
         .co_credit_avail(co_credit_avail),
         .co_ledger_sent(co_ledger_sent),
         .co_ledger_rcvd(co_ledger_rcvd)

@@ -32,6 +32,7 @@ module tb;
   logic [15:0] co_cred0;
   logic [15:0] co_cred1;
   logic co_ctrl_req;
+  logic co_ctrl_more;
   logic rp_window_open;
   logic [9:0] rp_next_seq;
   logic [9:0] rp_send_seq;
@@ -95,6 +96,7 @@ module tb;
       .co_cred0(co_cred0),
       .co_cred1(co_cred1),
       .co_ctrl_req(co_ctrl_req),
+      .co_ctrl_more(co_ctrl_more),
       .rp_window_open(rp_window_open),
       .rp_next_seq(rp_next_seq),
       .rp_send_seq(rp_send_seq),
@@ -166,6 +168,7 @@ module tb;
   int data_flits;
   int full_flits;
   int ctrl_flits;
+  int ctrl_behind;
   int init_flits;
   int replay_flits;
   int cut_flits;
@@ -258,6 +261,8 @@ module tb;
   bit h_tx_en[HIST];
   logic [2:0] h_state[HIST];
   bit h_co_req[HIST];
+  bit h_co_more[HIST];
+  bit h_pipe_busy[HIST];
   bit h_lk_req[HIST];
   int h_send_seq[HIST];
   bit h_data_ready[HIST];
@@ -543,6 +548,14 @@ module tb;
       check(typ == 0 && eop == 0, "control flit type field");
       check(h_co_req[dh] && h_state[dh] == ACTIVE && !h_data_ready[dh] && !h_lk_req[dh], $sformatf(
             "control flit at %0d without request or with data ready", start_time));
+      // Behind a flit that has not yet taken the fields, only a request for
+      // one more control flit counts
+      if (h_pipe_busy[dh]) begin
+        ctrl_behind++;
+        check(h_co_more[dh], $sformatf(
+              "control flit at %0d behind a busy pipeline without a request for one more",
+              start_time));
+      end
       check(seq == h_send_seq[dh], $sformatf("control seq %0d, expected %0d", seq, h_send_seq[dh]));
       return;
     end
@@ -597,6 +610,8 @@ module tb;
       h_tx_en[now%HIST] = lk_tx_en;
       h_state[now%HIST] = lk_state;
       h_co_req[now%HIST] = co_ctrl_req;
+      h_co_more[now%HIST] = co_ctrl_more;
+      h_pipe_busy[now%HIST] = dut.tags_busy;
       h_lk_req[now%HIST] = lk_ctrl_req;
       h_send_seq[now%HIST] = rp_send_seq;
       h_deq_valid[now%HIST] = pk_deq_valid;
@@ -736,6 +751,7 @@ module tb;
       // Coalescer fields and control requests
       if (m_fields_take) co_ctrl_req <= 1'b0;
       else if (lk_state == ACTIVE && $urandom_range(999) < ctrl_pct) co_ctrl_req <= 1'b1;
+      co_ctrl_more <= co_ctrl_req && !m_fields_take && $urandom_range(1) == 0;
       if ($urandom_range(99) < field_pct) begin
         co_ack_seq <= 10'($urandom);
         co_nak <= $urandom_range(3) == 0;
@@ -946,6 +962,7 @@ module tb;
     co_cred0 = '0;
     co_cred1 = '0;
     co_ctrl_req = 0;
+    co_ctrl_more = 0;
     rp_window_open = 0;
     rp_next_seq = '0;
     rp_send_seq = '0;
@@ -1292,6 +1309,7 @@ module tb;
     cycles(3);
     model_reset();
     co_ctrl_req = 0;
+    co_ctrl_more = 0;
     lk_ctrl_req = 0;
     @(negedge clk);
     rst_n = 1'b1;
@@ -1312,6 +1330,8 @@ module tb;
              freed_cells, drained_cells);
     check(freed_cells > drained_cells && drained_cells > 0,
           "flush phase freed no carry or no tail");
+    $display("[%0d] %0d control flits committed behind a busy pipeline", now, ctrl_behind);
+    check(ctrl_behind > 0, "no control flit committed behind a busy pipeline");
     $display("%0d checks, %0d passed, %0d failed", checks, checks - errors, errors);
     if (errors == 0) $display("PASS");
     else $display("FAIL");
