@@ -305,8 +305,8 @@ Tests
    * - ``nakq_retrain``
      - A at one flit in 16 cycles, B idle with ACK_BOUND at 1,000. A flit
        of A is dropped, B queues its NAK, and CTRL.RETRAIN on B lands two
-       cycles after the NAK is queued, with B holding three unacked flits,
-       for trainings of 1, 2, 3, 4, 8, 16, 30 and 60 cycles. No flit of B
+       cycles after the flit that reveals the hole passes, with B holding
+       three unacked flits, for trainings of 1, 2, 3, 4, 8, 16, 30 and 60 cycles. No flit of B
        in the 40 cycles after link-up may carry a NAK, and A must send the
        dropped flit once more, in its go-back. Then, with ACK_BOUND at 32,
        a link loss of one cycle is placed so that the flit after a dropped
