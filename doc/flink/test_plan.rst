@@ -306,8 +306,10 @@ Tests
      - A at one flit in 16 cycles, B idle with ACK_BOUND at 1,000. A flit
        of A is dropped, B queues its NAK, and CTRL.RETRAIN on B lands two
        cycles after the flit that reveals the hole passes, with B holding
-       three unacked flits, for trainings of 1, 2, 3, 4, 8, 16, 30 and 60 cycles. No flit of B
-       in the 40 cycles after link-up may carry a NAK, and A must send the
+       three unacked flits, for trainings of 1, 2, 3, 4, 8, 16, 30 and 60
+       cycles. The same follows a run of 16 dropped flits, which arms a
+       go-back NAK, for trainings of 1 and 30 cycles. No flit of B in the
+       40 cycles after link-up may carry a NAK, and A must send the first
        dropped flit once more, in its go-back. Then, with ACK_BOUND at 32,
        a link loss of one cycle is placed so that the flit after a dropped
        one passes at B 1, 2 or 3 cycles after link-up, twice each. B must
@@ -537,10 +539,10 @@ than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
 
-On the RTL in this tree, ``nakq_retrain`` fails in 10 of its 14 trials.
-After each of the eight retrains, the first flit of B after link-up (its
-go-back, 3 cycles after link-up) carries the NAK queued before the
-retrain, and A sends the dropped flit twice more. A hole found by a flit
+On the RTL in this tree, ``nakq_retrain`` fails in 12 of its 16 trials.
+After each of the ten retrains, the first flit of B after link-up (its
+go-back, 3 cycles after link-up) carries the selective or go-back NAK
+queued before the retrain, and A sends the first dropped flit twice more. A hole found by a flit
 that passes in the first cycle after link-up is never NAKed, and A's
 go-back fills it, while holes found 2 or 3 cycles after link-up are NAKed
 about 30 cycles after the pass. ``retrain_ack_progress`` fails in its four

@@ -99,6 +99,7 @@ class fl_phy;
   longint tx_hdr_start[2];
   hdr_t rx_hdr[2];
   longint rx_hdr_cycle[2];
+  longint nak_flits[2];
 
   function new(virtual pal_fl_if va, virtual pal_fl_if vb, fl_model model, fl_cov cov, fl_cfg cfg);
     vif[0] = va;
@@ -266,6 +267,7 @@ class fl_phy;
       if (h.seq == 10'd1023) cov.hit(CP_SEQ_WRAP);
     end
     if (h.ftype <= PAL_FL_TYPE_CTRL) begin
+      if (h.nak != PAL_FL_NAK_NONE) nak_flits[d]++;
       if (h.nak == PAL_FL_NAK_SEL) begin
         snak_first[d][h.nak_first]++;
         if (snak_first[d][h.nak_first] > 1) cov.hit(CP_HOLE_TIMER);

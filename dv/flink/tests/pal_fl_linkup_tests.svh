@@ -6,13 +6,14 @@ class fl_test_linkup extends fl_test;
     super.new(env, name);
   endfunction
 
-  // Drop the next data flit that side s sends and return its number
-  task drop_next(int s, output int seq);
+  // Drop the next run of data flits that side s sends and return the
+  // number of the first
+  task drop_next(int s, int run, output int seq);
     fl_pick p;
-    p = new(MATCH_DATA, 0, 1, ERR_DROP);
+    p = new(MATCH_DATA, 0, run, ERR_DROP);
     env.phy.add_pick(s, p);
-    wait_picked(p, 400);
-    seq = p.hit_seq;
+    wait_picked(p, 400 * run);
+    seq = (p.hit_seq - run + 1 + 1024) % 1024;
   endtask
 
   // Cycle of the last beat of data flit seq at port s, sent (tx) or
@@ -50,11 +51,13 @@ endclass
 class fl_test_nakq_retrain extends fl_test_linkup;
   localparam int WATCH = 40;
   int stale_lengths[$];
+  int stale_runs[$];
   int fresh_leads[$];
 
   function new(fl_env env, string name);
     super.new(env, name);
-    stale_lengths = '{1, 2, 3, 4, 8, 16, 30, 60};
+    stale_lengths = '{1, 2, 3, 4, 8, 16, 30, 60, 1, 30};
+    stale_runs = '{1, 1, 1, 1, 1, 1, 1, 1, 16, 16};
     fresh_leads = '{0, 1, 2, 0, 1, 2};
   endfunction
 
@@ -69,29 +72,32 @@ class fl_test_nakq_retrain extends fl_test_linkup;
     env.cfg.nak_retry = 1000;
   endfunction
 
-  // B queues a NAK for a dropped flit of A, then CTRL.RETRAIN on B before
-  // any flit carries it
-  task stale_trial(int length);
+  // B queues a NAK for a run of dropped flits of A, selective for one flit
+  // and go-back for 16, then CTRL.RETRAIN on B before any flit carries it
+  task stale_trial(int length, int run);
     string label;
     int x;
+    int after;
     int copies;
-    int naks_before;
+    longint naks_before;
     longint last;
     longint up_before;
     longint up;
     longint nak_start;
     hdr_t nak;
     string note;
-    label = $sformatf("queued NAK then CTRL.RETRAIN, training %0d", length);
+    label = $sformatf("%s NAK queued, then CTRL.RETRAIN, training %0d",
+                      run > 1 ? "go-back" : "selective", length);
 
     // Give B three unacked flits, so that its go-back leads after link-up
-    drop_next(0, x);
+    drop_next(0, run, x);
+    after = (x + run) % 1024;
     for (int k = 0; k < 3; k++) env.drv[1].push(good_frame());
     copies = env.phy.seen_seq[0][x];
-    naks_before = env.phy.snak_first[1][x];
-    wait_data(1, 1, (x + 1) % 1024, 200, last);
+    naks_before = env.phy.nak_flits[1];
+    wait_data(1, 1, after, 200, last);
     if (last < 0) begin
-      env.model.fail(1, $sformatf("%s: flit %0d after the hole never reached B", label, x + 1));
+      env.model.fail(1, $sformatf("%s: flit %0d after the hole never reached B", label, after));
       return;
     end
 
@@ -106,7 +112,7 @@ class fl_test_nakq_retrain extends fl_test_linkup;
       env.model.fail(1, $sformatf("%s: the link did not come back", label));
       return;
     end
-    if (env.phy.snak_first[1][x] != naks_before) begin
+    if (env.phy.nak_flits[1] != naks_before) begin
       env.model.fail(1, $sformatf("%s: B sent the NAK of flit %0d before the retrain, so the case was not reached",
                                   label, x));
       return;
@@ -155,7 +161,7 @@ class fl_test_nakq_retrain extends fl_test_linkup;
     longint nak_start;
     string note;
     label = $sformatf("hole found %0d cycles after link-up", lead + 1);
-    drop_next(0, x);
+    drop_next(0, 1, x);
     naks_before = env.phy.snak_first[1][x];
     wait_data(0, 0, (x + 1) % 1024, 200, sent);
     if (sent < 0) begin
@@ -203,7 +209,7 @@ class fl_test_nakq_retrain extends fl_test_linkup;
   virtual task body();
     run_for(600);
     env.progress("NAK queued before a retrain, trainings of 1 to 60 cycles");
-    foreach (stale_lengths[i]) stale_trial(stale_lengths[i]);
+    foreach (stale_lengths[i]) stale_trial(stale_lengths[i], stale_runs[i]);
     env.progress("holes found just after link-up, ACK_BOUND and REFRESH at their reset values");
     for (int s = 0; s < 2; s++) begin
       env.apb[s].write(PAL_FL_REG_ACK_BOUND, PAL_FL_RST_ACK_BOUND);
