@@ -130,19 +130,20 @@ class fl_test_nakq_retrain extends fl_test_linkup;
     end
     if (env.phy.first_data_after_up[1] < 0 || !env.phy.first_after_up_replay[1])
       env.model.fail(1, $sformatf("%s: B sent no go-back after link-up, so the case was not reached", label));
-    if (nak_start >= 0)
-      env.model.fail(1, $sformatf(
-                     "%s: B's flit %0d cycles after link-up carries NAK kind %0d first %0d count %0d, queued before the retrain",
-                     label, nak_start - up, nak.nak, nak.nak_first, nak.nak_cnt));
 
-    // A's go-back alone resends the dropped flit
+    // A's go-back alone resends the dropped flit. One failure covers both
+    // checks, so that the model prints every trial's.
     env.cycles(200);
-    note = nak_start < 0 ? "no NAK after link-up" : $sformatf("NAK %0d cycles after link-up", nak_start - up);
+    copies = env.phy.seen_seq[0][x] - copies;
+    note = nak_start < 0 ? "no NAK after link-up" : $sformatf(
+        "NAK kind %0d first %0d count %0d %0d cycles after link-up",
+        nak.nak, nak.nak_first, nak.nak_cnt, nak_start - up);
     $display("%s: link-up at %0d, hole %0d, %s, flit %0d sent %0d more times", label, up, x, note, x,
-             env.phy.seen_seq[0][x] - copies);
-    if (env.phy.seen_seq[0][x] - copies != 1)
-      env.model.fail(0, $sformatf("%s: A sent flit %0d %0d more times after its drop, once expected by the go-back",
-                                  label, x, env.phy.seen_seq[0][x] - copies));
+             copies);
+    if (nak_start >= 0 || copies != 1)
+      env.model.fail(1, $sformatf(
+                     "%s: B sent %s, and A sent flit %0d %0d more times after its drop; expected no NAK from before the retrain and one resend by the go-back",
+                     label, note, x, copies));
     env.cycles(300);
   endtask
 
@@ -156,7 +157,6 @@ class fl_test_nakq_retrain extends fl_test_linkup;
     longint last;
     longint arrived;
     longint pass;
-    longint up_before;
     longint up;
     longint nak_start;
     string note;
@@ -174,7 +174,6 @@ class fl_test_nakq_retrain extends fl_test_linkup;
     // cycles after the last beat.
     last = sent + fl_phy::CHAN_DELAY;
     pass = last + fl_model::PASS_DELAY;
-    up_before = env.phy.linkup_cycle;
     env.cycles(fl_phy::CHAN_DELAY + 1 - lead);
     env.phy.link_drop(1);
 
