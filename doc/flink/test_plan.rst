@@ -600,7 +600,12 @@ the flits damaged in the measured window in each direction.
 The error-free figure is 92.19% each way on every seed. Seeds 1 and 8
 damage at least as many flits from A to B as seed 7 and meet the target
 there, so the miss comes from where the damaged flits land rather than how
-many there are.
+many there are. The ``+trace`` runs of seeds 1 and 7 show most of the loss
+in one stall of the sender on a full window, 372 cycles at B and 484
+cycles at A, while the hole at E waits for the hole timer. On seed 1 the
+flit carrying the hole's NAK was lost and the hole timer sent it again 640
+cycles later, because other NAKs kept the queue busy. On seed 7 the NAK
+was lost and then the replay as well, so the hole timer acted twice.
 
 Every unit testbench and the top-level testbench build in Verilator 5.052
 with every bound checker, and ``make flink-coverage`` ran every unit and
