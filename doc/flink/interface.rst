@@ -1317,7 +1317,8 @@ follows. Where the order is free, a test must accept either order.
        cycle
      - The retrain wins and the flit is ignored. A peer in INIT renews its
        tag when the link falls, so it sends a new INIT after the retrain.
-   * - Ack progress and the start of a retrain in one cycle
+   * - Ack progress and the start of a retrain, from a flit that passes
+       in the cycle that starts the retrain or in the cycle before
      - The ack clears STATUS.RETRAINS first, and the retrain then counts
        one.
    * - A data or control flit that passes in the cycle whose edge leaves
