@@ -539,21 +539,18 @@ than ``random`` take 35 seconds of wall time and about 2.3 minutes of
 processor time, because the simulator runs several threads, and
 ``random`` takes 10 seconds on its four seeds.
 
-On the RTL in this tree, ``nakq_retrain`` fails in 12 of its 16 trials.
-After each of the ten retrains, the first flit of B after link-up (its
-go-back, 3 cycles after link-up) carries the selective or go-back NAK
-queued before the retrain, and A sends the first dropped flit twice more. A hole found by a flit
-that passes in the first cycle after link-up is never NAKed, and A's
-go-back fills it, while holes found 2 or 3 cycles after link-up are NAKed
-about 30 cycles after the pass. ``retrain_ack_progress`` fails in its four
-trials with the link first low at V or V + 1, where STATUS.RETRAINS reads
-0 and TX_SEQ shows the ack used. At V - 1 (ack not used) and at V + 2 it
-reads 1. Both tests build and run in Verilator, where a failure stops the
-run, so on this RTL they add no coverage data.
+On the RTL in this tree, ``nakq_retrain`` and ``retrain_ack_progress``
+pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
+the RTL before the link-up NAK drop and the early ack check, in 12 of the 16
+trials and in 4 of the 8 trials.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each. On the RTL in this tree seed 7 misses the
-target. The lower of the two directions on each seed is given below, with
+target, so the test is listed in ``KNOWN_FAIL`` in ``flink.mk``, which
+accepts only a missed goodput ratio, and the coverage runs take its seed 1
+alone. Over seeds 1 to 64, run once outside CI, three seeds missed: 94.20%
+(seed 47, A to B), 94.88% (seed 30, B to A) and 94.96% (seed 7, A to B),
+with a mean of 97.76%. The lower of the two directions on each seed is given below, with
 the flits damaged in the measured window in each direction.
 
 .. list-table::
