@@ -9,6 +9,10 @@ export DESIGN_NICKNAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
 
+# Time the release of rst_n at every reset pin. Synthesis leaves it as a
+# false path, because its net is not buffered before placement.
+export TIME_RESET = 1
+
 # RAM macros of the cell stores, link tables and descriptor rings
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
