@@ -20,30 +20,52 @@ def metric(data, key, source):
     return data[key]
 
 
-def corner_slacks(path):
-    """Worst setup and hold slack of each corner from the corner report"""
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+
+def corner_report(path):
+    """Worst slack of each check, clock latency and earliest output at each corner"""
     if not path.is_file():
         raise FileNotFoundError(f"missing {path}")
     slacks = {}
+    latency = {}
+    earliest = {}
     current = None
     for line in path.read_text().splitlines():
-        heading = re.match(r"^corner (WC|BC) (setup|hold)$", line)
+        heading = re.match(r"^corner (WC|BC) (setup|hold|recovery|removal|clock latency|earliest output)$", line)
         if heading:
             current = (heading.group(1), heading.group(2))
             continue
-        row = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
-        if current and row:
-            value = float(row.group(2))
-            slacks[current] = min(value, slacks.get(current, value))
-        elif not line.strip():
-            current = None
+        if current is None:
+            continue
+        corner, section = current
+        if section in CHECKS:
+            row = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
+            if row:
+                value = float(row.group(2))
+                slacks[current] = min(value, slacks.get(current, value))
+        elif section == "clock latency":
+            row = re.match(r"^\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?) latency$", line)
+            if row:
+                low, high = float(row.group(1)), float(row.group(2))
+                old_low, old_high = latency.get(corner, (low, high))
+                latency[corner] = (min(low, old_low), max(high, old_high))
+        else:
+            row = re.match(r"^\S+ \(output\)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+", line)
+            if row:
+                value = float(row.group(2))
+                earliest[corner] = min(value, earliest.get(corner, value))
     ordered = {}
     for corner in ("WC", "BC"):
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if (corner, kind) not in slacks:
                 raise ValueError(f"no {kind} slack at corner {corner} in {path}")
             ordered[(corner, kind)] = slacks[(corner, kind)]
-    return ordered
+        if corner not in latency:
+            raise ValueError(f"no clock latency at corner {corner} in {path}")
+        if corner not in earliest:
+            raise ValueError(f"no earliest output at corner {corner} in {path}")
+    return ordered, latency, earliest
 
 
 def macro_kinds(netlist, expected):
@@ -59,7 +81,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--corners", type=Path, help="report of the slack at each corner")
+    parser.add_argument("--corners", required=True, type=Path, help="report of the slack at each corner")
     parser.add_argument("--macros", help="expected macros as KIND:COUNT words")
     args = parser.parse_args()
 
@@ -86,7 +108,7 @@ def main():
             "drc": metric(route, "detailedroute__route__drc_errors", "5_2_route"),
             "antenna": metric(route, "detailedroute__antenna__violating__nets", "5_2_route"),
         }
-        corners = corner_slacks(args.corners) if args.corners else {}
+        corners, latency, earliest = corner_report(args.corners)
         drc_report = reports / "5_route_drc.rpt"
         if not drc_report.is_file():
             raise FileNotFoundError(f"missing {drc_report}")
@@ -116,6 +138,13 @@ def main():
     for (corner, kind), value in corners.items():
         label = f"{kind} slack {corner}"
         print(f"{label:<19}{value:10.1f} ps")
+    for corner in ("WC", "BC"):
+        low, high = latency[corner]
+        label = f"clock latency {corner}"
+        print(f"{label:<19}{low:10.1f} to {high:.1f} ps")
+    for corner in ("WC", "BC"):
+        label = f"first output {corner}"
+        print(f"{label:<19}{earliest[corner]:10.1f} ps")
     print(f"nets routed        {figures['routed']:10d} of {figures['nets']}")
     print(f"router DRC errors  {figures['drc']:10d}")
     print(f"antenna nets       {figures['antenna']:10d}")
