@@ -28,14 +28,35 @@ foreach corner $corners {
   }
 }
 
-# Report clock insertion delay and the earliest change of any output at
-# each corner. The earliest output at the fast corner bounds the minimum
-# input delay of the units that it drives.
+# Ports of the blocks pal_bridge, pal_flink and pal_tm, as they appear on
+# each unit, named by the patterns of the constraints. Every other output
+# of a unit drives a neighbouring unit.
+set block_port_patterns {s_axis_* m_axis_* m_xoff die_credit_* phy_* psel penable pwrite paddr pwdata
+  prdata pready pslverr irq xoff pause}
+set unit_outputs {}
+foreach port [all_outputs] {
+  regsub {\[.*$} [get_name $port] {} base
+  set to_block 0
+  foreach pattern $block_port_patterns {
+    if {[string match $pattern $base]} {
+      set to_block 1
+    }
+  }
+  if {!$to_block} {
+    lappend unit_outputs $port
+  }
+}
+
+# Report clock insertion delay and the earliest change of an output to a
+# neighbouring unit at each corner. At the fast corner it bounds the
+# minimum delay of the inputs that the output drives.
 foreach corner $corners {
   puts "corner $corner clock latency"
   report_clock_latency -corner $corner -digits 1
   puts ""
-  puts "corner $corner earliest output"
-  report_checks -path_delay min -to [all_outputs] -corner $corner -format end -digits 1
+  puts "corner $corner earliest unit output"
+  if {[llength $unit_outputs] > 0} {
+    report_checks -path_delay min -to $unit_outputs -corner $corner -format end -digits 1
+  }
   puts ""
 }

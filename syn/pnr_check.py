@@ -24,7 +24,7 @@ CHECKS = ("setup", "hold", "recovery", "removal")
 
 
 def corner_report(path):
-    """Worst slack of each check, clock latency and earliest output at each corner"""
+    """Worst slack of each check, clock latency and earliest unit output at each corner"""
     if not path.is_file():
         raise FileNotFoundError(f"missing {path}")
     slacks = {}
@@ -32,7 +32,7 @@ def corner_report(path):
     earliest = {}
     current = None
     for line in path.read_text().splitlines():
-        heading = re.match(r"^corner (WC|BC) (setup|hold|recovery|removal|clock latency|earliest output)$", line)
+        heading = re.match(r"^corner (WC|BC) (setup|hold|recovery|removal|clock latency|earliest unit output)$", line)
         if heading:
             current = (heading.group(1), heading.group(2))
             continue
@@ -64,7 +64,7 @@ def corner_report(path):
         if corner not in latency:
             raise ValueError(f"no clock latency at corner {corner} in {path}")
         if corner not in earliest:
-            raise ValueError(f"no earliest output at corner {corner} in {path}")
+            raise ValueError(f"no earliest unit output at corner {corner} in {path}")
     return ordered, latency, earliest
 
 
@@ -143,7 +143,7 @@ def main():
         label = f"clock latency {corner}"
         print(f"{label:<19}{low:10.1f} to {high:.1f} ps")
     for corner in ("WC", "BC"):
-        label = f"first output {corner}"
+        label = f"unit output {corner}"
         print(f"{label:<19}{earliest[corner]:10.1f} ps")
     print(f"nets routed        {figures['routed']:10d} of {figures['nets']}")
     print(f"router DRC errors  {figures['drc']:10d}")
