@@ -92,9 +92,10 @@ register files side by side and the walk ring one.
 Constraints
 -----------
 
-The constraints are in ``syn/pal_bridge.sdc``. They hold for the full design
-and for each unit alone, because they name only ``clk``, ``rst_n`` and the
-lists of inputs and outputs.
+The constraints are in ``syn/pal_bridge.sdc``, and the bridge, the flit
+link and the traffic manager share them for synthesis and layout, whole or
+unit by unit. They name only ``clk`` and ``rst_n``, and they sort the other
+inputs by name.
 
 .. list-table::
    :header-rows: 1
@@ -115,24 +116,60 @@ lists of inputs and outputs.
    * - Input and output delay, maximum
      - 500 ps
      - A fifth of the period is left to the logic outside the port
-   * - Input and output delay, minimum
+   * - Output delay, minimum
      - 50 ps
      - Earliest change after the clock edge, for hold
-   * - Driving cell
+   * - Input delay of a block input, minimum
+     - 50 ps
+     - Earliest change after the clock edge, for hold
+   * - Input delay of a unit input, minimum
+     - 100 ps
+     - Earliest change of a neighbouring unit's output, below
+   * - Input delay of ``rst_n``, in layout
+     - 500 ps maximum, 50 ps minimum
+     - The release is synchronous to ``clk``, and recovery and removal are
+       checked at every reset pin
+   * - False path from ``rst_n``, in synthesis
+     - All paths
+     - Before placement the reset net is one unbuffered tree, so only data
+       pins are timed
+   * - Driving cell of every input but ``clk``
      - ``BUFx2_ASAP7_75t_R``
      - A typical driver on the die
    * - Output load
      - 4 fF
      - A few gate inputs and a short wire
-   * - False path from ``rst_n``
-     - All paths
-     - The reset is asynchronous and its release is synchronized to ``clk``
-       before the port. Before placement its net is one unbuffered tree, so
-       only data pins are timed.
 
 The times are in picoseconds and the loads in femtofarads, the units of the
-ASAP7 Liberty files. Every input except ``clk`` and ``rst_n`` and every output
-has both a minimum and a maximum delay.
+ASAP7 Liberty files. Every input except ``clk`` and every output has both a
+minimum and a maximum delay.
+
+A block input is an input whose name matches one of these patterns, which
+cover the ports of ``pal_bridge``, ``pal_flink`` and ``pal_tm`` as they
+appear on each unit:
+
+.. code-block:: text
+
+   s_axis_*  m_axis_*  m_xoff  phy_*  psel  penable  pwrite  paddr  pwdata  pause
+
+Every other input of a unit is driven by a neighbouring unit, and its name
+begins with that unit's prefix (``lk_``, ``rc_`` or ``fk_``, for example).
+Such an input changes no earlier than the neighbour's outputs, and most of
+that time is the neighbour's clock tree, which a unit laid out alone does
+not see. The layout check prints the earliest change of a unit's outputs to
+its neighbours at each corner (``unit output BC`` in ``check.txt``). It was
+more than 100 ps at the fast corner in every routed unit (Results, below),
+so 100 ps is the minimum delay of every unit input. A whole block has only
+block inputs. If you add a block port, give it a name that matches a
+pattern, or it is timed as a unit input.
+
+The release of ``rst_n`` must reach the block's port between 50 ps and
+500 ps after a rising edge of ``clk``, as from a reset synchronizer clocked
+by ``clk``. Its assertion is asynchronous and needs no timing. Synthesis
+leaves ``rst_n`` untimed, and the layout flow sets the environment variable
+``TIME_RESET`` to 1 (``syn/config.mk``), with which the constraints give
+``rst_n`` its input delays. The layout then buffers the reset net, repairs
+recovery and removal with the data paths, and checks them at both corners.
 
 A unit synthesized alone sees the same 500 ps input delay on every port.
 Every signal between units leaves a flip-flop, so inside the full design such
@@ -160,8 +197,8 @@ requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
 ``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
 shared parameter file, so they are laid out at full size. A unit's layout is
-in ``build/syn/pnr/pal_<unit>/``, with ``check.txt`` and the equivalence run in
-``eqc/``.
+in ``build/syn/pnr/pal_<unit>/``, with ``check.txt``, ``corners.txt`` and the
+equivalence run in ``eqc/``.
 
 The configuration reads the two macro LEF and Liberty files, signs off at the
 slow (WC) and fast (BC) corners, keeps a 2 um halo round each macro and allows
@@ -174,9 +211,17 @@ A core too narrow for the row (``rpl``) leaves them to the placer. Hold is
 repaired with a 20 ps margin, because without it a cell-store macro data pin
 of ``rxbuf`` ended 3.5 ps short at the fast corner.
 
-The check fails unless every net is routed, the
-router reports no DRC violation or antenna violation, and setup and hold
-slack are not negative at either corner.
+The layout flow reports one worst setup and one worst hold slack over both
+corners. After the flow, the router's timer reads the routed design and its
+parasitics once more (``syn/corner_slack.tcl``) and writes to
+``corners.txt`` the worst setup, hold, recovery and removal slack of each
+corner, the clock latency, and the earliest change of an output to a
+neighbouring unit. The check (``syn/pnr_check.py``) fails unless every net
+is routed, the router reports no DRC or antenna violation, and none of the
+four slacks is negative at the slow (WC) or fast (BC) corner. It also fails
+when a report, a section of ``corners.txt`` or a figure is missing, or when
+the count of a macro kind in the routed netlist differs from the expected
+one.
 
 Gate-level simulation
 ---------------------
@@ -427,107 +472,100 @@ through the pointer update to the register that qualifies the packer's
 take. In the full design, where the ports see their real neighbours, the
 replay controller's worst path before buffering is at -77.1 ps and the
 packer's at +501.2 ps, so the descriptor from the ring's read port reaches
-the packer's registers in time. The layout of the three units was run
-again on that RTL (``make pnr-pack``, ``make pnr-rpl``, ``make pnr-lnk``).
+the packer's registers in time.
 
-Layout of each unit (``make pnr``), measured on the RTL in this tree with
-the constraints and settings in ``syn/``. The adm row was measured again
-with ``make pnr-adm`` after the accounting was restructured. Cells are the standard cells
-after layout, buffers and tap cells included. Every routed netlist was
-proved equal to its RTL. The admission unit is laid out at 25% core
-utilization and the others at 40% (``syn/config.mk``), because the
-admission unit's register files congest routing: global routing fails at
-40%, and at 30% detailed routing left five violations in one spot.
+Layout of each unit, measured by ``make pnr-pack`` and ``make pnr-rxbuf``,
+each with ``SYN_THREADS=2``, on the RTL in this tree and with the
+constraints and settings in ``syn/``. The other units (adm, rpl, rxchk,
+coal and lnk) have not been laid out with these constraints. Cells are the
+standard cells after layout, buffers and tap cells included.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Cell area
      - Macros
      - Die area
-     - Setup slack
-     - Hold slack
+     - Utilization
+   * - pack
+     - 30,769
+     - 4,127.7
+     - 0
+     - 9,924.3
+     - 40%
+   * - rxbuf
+     - 75,737
+     - 8,966.7
+     - 8 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
+     - 75,443.1
+     - 40%
+
+Slack of each check at each corner, the worst over every path of the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+   * - pack
+     - 706.0
+     - 1,371.0
+     - 30.3
+     - 19.8
+     - 1,558.3
+     - 1,779.4
+     - 93.0
+     - 44.3
+   * - rxbuf
+     - 862.0
+     - 1,460.4
+     - 56.7
+     - 12.1
+     - 1,023.3
+     - 1,515.9
+     - 207.2
+     - 93.0
+
+Routing, the earliest change of an output to a neighbouring unit at the
+fast corner, and the proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Nets routed
      - DRC
+     - Unit output BC
      - Equivalence
+     - Wall time
      - Result
-   * - adm
-     - 86,545
-     - 20
-     - 212,611
-     - 235.4
-     - 8.0
-     - 73,653 of 73,653
-     - 0
-     - Equal
-     - PASS
    * - pack
-     - 29,801
+     - 33,450 of 33,450
      - 0
-     - 9,924
-     - 710.4
-     - 21.8
-     - 32,482 of 32,482
-     - 0
+     - 146.5
      - Equal
-     - PASS
-   * - rpl
-     - 2,585
-     - 3
-     - 2,941
-     - 417.6
-     - 23.6
-     - 2,247 of 2,247
-     - 0
-     - Equal
-     - PASS
-   * - rxchk
-     - 23,543
-     - 0
-     - 7,475
-     - 1,064.2
-     - 21.5
-     - 26,022 of 26,022
-     - 0
-     - Equal
-     - PASS
-   * - coal
-     - 4,082
-     - 0
-     - 1,474
-     - 664.8
-     - 26.7
-     - 4,135 of 4,135
-     - 0
-     - Equal
+     - 6 min
      - PASS
    * - rxbuf
-     - 66,590
-     - 10
-     - 75,443
-     - 803.1
-     - 6.6
-     - 63,878 of 63,878
+     - 73,102 of 73,102
      - 0
+     - 233.3
      - Equal
-     - PASS
-   * - lnk
-     - 7,640
-     - 0
-     - 2,732
-     - 824.5
-     - 29.2
-     - 7,320 of 7,320
-     - 0
-     - Equal
+     - 13 min
      - PASS
 
-The minimum input delay of every unit includes the clock insertion delay
-in front of the neighbouring unit's flops (``syn/pal_bridge.sdc``). With a
-minimum of 50 ps, as if those flops had no clock tree, the receive buffer
-missed hold by 5.1 ps, and by 82 ps once its cell register stopped
-shifting, because hold repair at the input ports ran out of buffers.
+No unit has an antenna violation. The wall time is that of the make
+target, synthesis and the proof included, with two layouts running at a
+time on a shared machine.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC

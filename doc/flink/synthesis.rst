@@ -3,8 +3,8 @@ Flit link synthesis and layout
 
 ``make flink-synth`` synthesizes the whole flit link, ``pal_flink`` from
 ``rtl/pal_flink.f``, at the slow ASAP7 corner with the bridge's
-constraints (``syn/pal_bridge.sdc``: one 400 MHz clock, a fifth of the
-period outside the block on each port) and the bridge's cell and macro
+constraints (``syn/pal_bridge.sdc``, described under Constraints in the
+bridge's synthesis and layout guide) and the bridge's cell and macro
 libraries. It prints the same summary as the bridge's ``make synth`` and
 fails when the layout estimate misses the clock or the macro counts differ
 from the expected ones in ``flink.mk``. ``make flsynth-UNIT`` synthesizes
@@ -123,22 +123,21 @@ at 25%. The replay controller's two register files are placed in a row by
 ``syn/macro_place.tcl`` as for the bridge, and the receive sequencer's
 eight RAMs are left to the macro placer.
 
-The layout flow reports one worst setup and one worst hold slack over both
-corners. After the flow, the router's timer reads the routed design and
-its parasitics once more (``syn/corner_slack.tcl``) and reports the slack
-of each corner in ``corners.txt``. The check (``syn/pnr_check.py``) fails
-unless every net is routed, the router reports no DRC or antenna
-violation, and setup and hold slack are not negative at the slow (WC) and
-fast (BC) corners. It also fails when the count of a macro kind in the
-routed netlist differs from the one expected in ``flink.mk``
-(``FL_SYN_MACROS_<unit>``), or when a report or a figure is missing.
+The corner report and the check are those of the bridge's units (Layout
+in the bridge's synthesis and layout guide), so a unit passes only with no
+negative setup, hold, recovery or removal slack at the slow (WC) and fast
+(BC) corners. The expected macros of each unit are in ``flink.mk``
+(``FL_SYN_MACROS_<unit>``).
 
 Layout results
 --------------
 
-Measured by ``make flink-pnr SYN_THREADS=4`` on the RTL in this tree, with
-the constraints and settings in ``syn/``. Cells are the standard cells
-after layout, with buffers and tap cells. Slack is in ps, area in um2.
+Measured by ``make flpnr-enc``, ``flpnr-dec``, ``flpnr-tx`` and
+``flpnr-rpl``, each with ``SYN_THREADS=2``, on the RTL in this tree and
+with the constraints and settings in ``syn/``. Link control and the
+receive sequencer (``lnk`` and ``rx``) have not been laid out with these
+constraints. Cells are the standard cells after layout, with buffers and
+tap cells. Slack is in ps, area in um2.
 
 .. list-table::
    :header-rows: 1
@@ -150,44 +149,31 @@ after layout, with buffers and tap cells. Slack is in ps, area in um2.
      - Die area
      - Utilization
    * - ``enc``
-     - 6,109
-     - 755.9
+     - 6,220
+     - 772.7
      - 0
      - 2,764.9
      - 25%
    * - ``dec``
-     - 55,053
-     - 7,488.8
+     - 59,146
+     - 7,804.5
      - 0
      - 18,445.4
      - 40%
-   * - ``lnk``
-     - 5,003
-     - 643.9
-     - 0
-     - 1,801.3
-     - 40%
    * - ``tx``
-     - 29,341
-     - 4,048.2
+     - 32,037
+     - 4,268.0
      - 0
      - 9,973.8
      - 40%
    * - ``rpl``
-     - 8,239
-     - 557.6
+     - 11,267
+     - 814.3
      - 4 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
      - 31,456.6
      - 40%
-   * - ``rx``
-     - 22,794
-     - 2,220.4
-     - 8 ``fakeram7_256x256``
-     - 61,692.6
-     - 40%
 
-Sign-off figures from the same run. Slack is the worst over every path of
-the unit at that corner.
+Slack of each check at each corner, the worst over every path of the unit:
 
 .. list-table::
    :header-rows: 1
@@ -197,82 +183,103 @@ the unit at that corner.
      - Setup BC
      - Hold WC
      - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+   * - ``enc``
+     - 429.3
+     - 957.0
+     - 28.9
+     - 20.2
+     - 1,835.6
+     - 1,907.3
+     - 46.2
+     - 34.5
+   * - ``dec``
+     - 821.6
+     - 1,437.7
+     - 51.4
+     - 18.6
+     - 1,542.1
+     - 1,770.6
+     - 126.6
+     - 60.5
+   * - ``tx``
+     - 824.3
+     - 1,172.4
+     - 58.5
+     - 24.5
+     - 1,634.6
+     - 1,817.8
+     - 87.3
+     - 48.0
+   * - ``rpl``
+     - 633.1
+     - 1,335.1
+     - 54.4
+     - 31.7
+     - 1,498.0
+     - 1,730.9
+     - 151.1
+     - 87.2
+
+Routing, the earliest change of an output to a neighbouring unit at the
+fast corner, and the proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Nets routed
      - DRC
+     - Unit output BC
      - Equivalence
+     - Wall time
      - Result
    * - ``enc``
-     - 402.9
-     - 947.3
-     - 55.3
-     - 20.1
-     - 7,269 of 7,269
+     - 7,380 of 7,380
      - 0
+     - 113.6
      - Equal
+     - 2 min
      - PASS
    * - ``dec``
-     - 1,035.1
-     - 1,532.0
-     - 50.5
-     - 18.4
-     - 61,112 of 61,112
+     - 65,212 of 65,212
      - 0
+     - 154.8
      - Equal
-     - PASS
-   * - ``lnk``
-     - 718.2
-     - 1,354.2
-     - 70.3
-     - 28.0
-     - 4,843 of 4,843
-     - 0
-     - Equal
+     - 10 min
      - PASS
    * - ``tx``
-     - 892.8
-     - 1,180.6
-     - 65.0
-     - 24.1
-     - 31,453 of 31,453
+     - 34,150 of 34,150
      - 0
+     - 149.4
      - Equal
+     - 7 min
      - PASS
    * - ``rpl``
-     - 767.8
-     - 1,372.9
-     - 80.2
-     - 28.4
-     - 6,153 of 6,153
+     - 9,181 of 9,181
      - 0
+     - 181.4
      - Equal
-     - PASS
-   * - ``rx``
-     - 858.9
-     - 1,434.0
-     - 75.6
-     - 19.8
-     - 19,481 of 19,481
-     - 0
-     - Equal
+     - 6 min
      - PASS
 
 No unit has an antenna violation. The equivalence proof starts both
-designs from a reset of two cycles and pairs no registers, so it also
-covers the flush copies of link control, which stay as five registers
-through layout. The run took 29 minutes of wall time on 4 cores of a
-shared machine, beside the test runs, and the decoder and the receive
-sequencer took about 7 minutes each.
+designs from a reset of two cycles and pairs no registers. The wall time
+is that of the make target, synthesis and the proof included, with two
+layouts running at a time on a shared machine.
 
-In every unit the worst setup path starts at an input port, because each
-unit alone sees a fifth of the period outside every port. In the encoder
-and the transmit interface it also ends at an output (``fk_refresh`` to
-``fe_nak_take``, and ``fk_window`` to ``s_axis_tready``). In the whole
-block the first of these runs from a register of the link controller
-through the encoder to the NAK queue of the receive sequencer. The unit
-layouts time such a path only against the port budgets of each unit, and
-no layout times it end to end. The synthesis of the whole block times it
-with the layout estimate and meets the clock (``make flink-synth``
-above).
+The worst setup path of the encoder, the decoder and the transmit
+interface starts at an input port, because each unit alone sees a fifth
+of the period outside every port. In the encoder it also ends at an
+output (``fk_ack_bound`` to ``fe_nak_take``). In the whole block that path
+runs from a register of the link controller through the encoder to the
+NAK queue of the receive sequencer. The unit layouts time such a path
+only against the port budgets of each unit, and no layout times it end
+to end. The synthesis of the whole block times it with the layout
+estimate (``make flink-synth`` above).
 
 Gate-level simulation
 ---------------------

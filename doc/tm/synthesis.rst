@@ -3,8 +3,8 @@ Traffic manager synthesis
 
 ``make tm-synth`` synthesizes the whole traffic manager, ``pal_tm`` from
 ``rtl/pal_tm.f``, at the slow ASAP7 corner with the bridge's constraints
-(``syn/pal_bridge.sdc``: one 400 MHz clock, a fifth of the period outside
-the block on each port), the bridge's cell and macro libraries and the
+(``syn/pal_bridge.sdc``, described under Constraints in the bridge's
+synthesis and layout guide), the bridge's cell and macro libraries and the
 library of the 256 x 32 side macro. It prints the same summary as the
 bridge's ``make synth`` and fails when the layout estimate misses the
 clock or the macro counts differ from the expected ones in ``tm.mk``.
