@@ -184,7 +184,7 @@ $(addprefix flpnr-,$(FL_PNR_UNITS)): flpnr-%:
 	@$(call pnr_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*/synth/pal_fl_$*.v,$(PNR_DIR)/pal_fl_$*)
 	@$(call corner_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*)
 	@python3 syn/pnr_check.py --dir $(PNR_DIR)/pal_fl_$* --top pal_fl_$* \
-	  --corners $(PNR_DIR)/pal_fl_$*/corners.txt --macros "$(FL_SYN_MACROS_$*)" \
+	  --corners $(PNR_DIR)/pal_fl_$*/corners.txt --sdc $(SYN_SDC) --macros "$(FL_SYN_MACROS_$*)" \
 	  > $(PNR_DIR)/pal_fl_$*/check.txt; status=$$?; cat $(PNR_DIR)/pal_fl_$*/check.txt; \
 	echo "pnr: equivalence of the routed pal_fl_$* against its RTL"; \
 	$(call eqc_run,pal_fl_$*,$(PNR_DIR)/pal_fl_$*/synth,$(PNR_DIR)/pal_fl_$*) || status=1; \

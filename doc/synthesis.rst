@@ -157,11 +157,10 @@ begins with that unit's prefix (``lk_``, ``rc_`` or ``fk_``, for example).
 Such an input changes no earlier than the neighbour's outputs, and most of
 that time is the neighbour's clock tree, which a unit laid out alone does
 not see. The layout check prints the earliest change of a unit's outputs to
-its neighbours at each corner (``unit output BC`` in ``check.txt``). It was
-more than 100 ps at the fast corner in every routed unit (Results, below),
-so 100 ps is the minimum delay of every unit input. A whole block has only
-block inputs. If you add a block port, give it a name that matches a
-pattern, or it is timed as a unit input.
+its neighbours at each corner (``unit output BC`` in ``check.txt``), and it
+fails the unit if that comes earlier than the 100 ps minimum delay of unit
+inputs. A whole block has only block inputs. If you add a block port, give
+it a name that matches a pattern, or it is timed as a unit input.
 
 The release of ``rst_n`` must reach the block's port between 50 ps and
 500 ps after a rising edge of ``clk``, as from a reset synchronizer clocked
@@ -219,9 +218,10 @@ corner, the clock latency, and the earliest change of an output to a
 neighbouring unit. The check (``syn/pnr_check.py``) fails unless every net
 is routed, the router reports no DRC or antenna violation, and none of the
 four slacks is negative at the slow (WC) or fast (BC) corner. It also fails
-when a report, a section of ``corners.txt`` or a figure is missing, or when
-the count of a macro kind in the routed netlist differs from the expected
-one.
+when an output to a neighbouring unit changes earlier than the minimum
+delay of unit inputs, when a report, a section of ``corners.txt`` or a
+figure is missing, or when the count of a macro kind in the routed netlist
+differs from the expected one.
 
 Gate-level simulation
 ---------------------

@@ -18,7 +18,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@$(call pnr_run,pal_$*,$(PNR_DIR)/pal_$*/synth/pal_$*.v,$(PNR_DIR)/pal_$*)
 	@$(call corner_run,pal_$*,$(PNR_DIR)/pal_$*)
 	@python3 syn/pnr_check.py --dir $(PNR_DIR)/pal_$* --top pal_$* \
-	  --corners $(PNR_DIR)/pal_$*/corners.txt --macros "$(SYN_MACROS_pal_$*)" \
+	  --corners $(PNR_DIR)/pal_$*/corners.txt --sdc $(SYN_SDC) --macros "$(SYN_MACROS_pal_$*)" \
 	  > $(PNR_DIR)/pal_$*/check.txt; status=$$?; cat $(PNR_DIR)/pal_$*/check.txt; \
 	echo "pnr: equivalence of the routed pal_$* against its RTL"; \
 	$(call eqc_run,pal_$*,$(PNR_DIR)/pal_$*/synth,$(PNR_DIR)/pal_$*) || status=1; \

@@ -68,6 +68,16 @@ def corner_report(path):
     return ordered, latency, earliest
 
 
+def unit_input_delay_min(sdc):
+    """Minimum input delay that the constraints give inputs from a neighbouring unit"""
+    if not sdc.is_file():
+        raise FileNotFoundError(f"missing {sdc}")
+    found = re.search(r"^set unit_input_delay_min (\d+(?:\.\d+)?)$", sdc.read_text(), re.MULTILINE)
+    if not found:
+        raise ValueError(f"no unit_input_delay_min in {sdc}")
+    return float(found.group(1))
+
+
 def macro_kinds(netlist, expected):
     """Instances of each expected macro kind in the routed netlist"""
     text = netlist.read_text()
@@ -82,6 +92,7 @@ def main():
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--corners", required=True, type=Path, help="report of the slack at each corner")
+    parser.add_argument("--sdc", required=True, type=Path, help="constraints of the layout")
     parser.add_argument("--macros", help="expected macros as KIND:COUNT words")
     args = parser.parse_args()
 
@@ -109,6 +120,7 @@ def main():
             "antenna": metric(route, "detailedroute__antenna__violating__nets", "5_2_route"),
         }
         corners, latency, earliest = corner_report(args.corners)
+        input_min = unit_input_delay_min(args.sdc)
         drc_report = reports / "5_route_drc.rpt"
         if not drc_report.is_file():
             raise FileNotFoundError(f"missing {drc_report}")
@@ -163,6 +175,13 @@ def main():
     for (corner, kind), value in corners.items():
         if value < 0:
             failures.append(f"{kind} slack {value:.1f} ps at corner {corner}")
+    # The neighbours' input delays assume that no output changes earlier
+    for corner, value in earliest.items():
+        if value < input_min:
+            failures.append(
+                f"an output to a neighbouring unit changes {value:.1f} ps after the clock at corner "
+                f"{corner}, before the {input_min:.0f} ps minimum delay of unit inputs"
+            )
     if figures["routed"] < figures["nets"]:
         failures.append(f"{figures['nets'] - figures['routed']} nets not routed")
     if figures["drc"] != 0:
