@@ -141,8 +141,9 @@ inputs by name.
      - A few gate inputs and a short wire
 
 The times are in picoseconds and the loads in femtofarads, the units of the
-ASAP7 Liberty files. Every input except ``clk`` and every output has both a
-minimum and a maximum delay.
+ASAP7 Liberty files. In layout, every input except ``clk`` and every
+output has both a minimum and a maximum delay. In synthesis, ``rst_n`` has
+neither.
 
 A block input is an input whose name matches one of these patterns, which
 cover the ports of ``pal_bridge``, ``pal_flink`` and ``pal_tm`` as they
@@ -170,10 +171,10 @@ leaves ``rst_n`` untimed, and the layout flow sets the environment variable
 ``rst_n`` its input delays. The layout then buffers the reset net, repairs
 recovery and removal with the data paths, and checks them at both corners.
 
-A unit synthesized alone sees the same 500 ps input delay on every port.
-Every signal between units leaves a flip-flop, so inside the full design such
-a port arrives far earlier, and the figures of a unit alone are pessimistic
-for paths that start at its inputs.
+A unit synthesized alone sees the same 500 ps maximum delay on every
+input. An input driven by a neighbouring unit's flip-flop arrives far
+earlier inside the full design, so the figures of a unit alone are
+pessimistic for paths that start at such an input.
 
 Layout
 ------
