@@ -376,6 +376,7 @@ Link control (``pal_lnk``) to the other units
        pointer to the oldest unacked flit and presents that descriptor, so
        the packer can fetch its cells while the link is down. It has done so
        already in the cycle of a link fall, from ``phy_link_up`` in ACTIVE.
+       The pulse also restarts the rewind count.
        The packer does not use this pulse. It sees the entry in
        ``lk_state``.
    * - ``lk_relink``
@@ -385,7 +386,8 @@ Link control (``pal_lnk``) to the other units
        ``lk_ctrl_echo``, ``lk_ctrl_active``
      - Request for one INIT or INIT_ACK control flit, held until
        ``pk_ctrl_done``. It wins the next flit boundary over every other
-       flit.
+       flit. A periodic INIT or INIT_ACK that is still waiting is withdrawn
+       on entry to ACTIVE.
    * - ``lk_cfg_*``
      - Register values. ``lk_cfg_rx_alloc`` and ``lk_cfg_credit_limit`` are
        the copies sampled on entry to INIT; all others follow the registers.
@@ -453,18 +455,20 @@ Packer and replay controller (``pal_rpl``)
        cycle later.
    * - ``rp_oldest``
      - Oldest unacked sequence number (``rp_next_seq`` when none is
-       unacked). The valid ack range is ``rp_oldest - 1`` to
-       ``rp_next_seq - 1``, modulo the sequence space.
+       unacked). Outside a flush walk the valid ack range is
+       ``rp_oldest - 1`` to ``rp_next_seq - 1``, modulo the sequence space.
    * - ``rp_unacked``, ``rp_ack_progress``, ``rp_retrain_req``
      - Some flit is unacked; an ack freed at least one descriptor (pulse);
        rewinds since the last ack progress exceed the replay threshold
-       (level, cleared by ack progress or a flush).
+       (level, cleared by ack progress, a flush or entry to RETRAIN).
    * - ``rp_rewind``, ``rp_timer_replay``, ``rp_lost_cnt``
      - Counter events: a rewind by NAK or timer, a rewind by the timer, and
        cells freed as lost by a flush in this cycle.
    * - ``rp_flush_busy``
      - The flush walk over the descriptor ring is running. The window stays
-       shut until it ends.
+       shut until it ends. The walk still holds the old session's numbers,
+       but the new session has sent nothing yet, so while it runs the
+       receive checker takes only the all-ones ack as in range.
 
 Packer, coalescer (``pal_coal``) and link control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,9 +484,10 @@ Packer, coalescer (``pal_coal``) and link control
    * - ``pk_fields_take``
      - Pulse in the cycle in which the packer latches the four fields above
        into a flit that will be sent (data or normal control). The
-       coalescer then clears the NAK, advances the credit rotation and
-       restarts its coalescing timer. The fields change no earlier than the
-       next cycle.
+       coalescer then clears the NAK, advances the credit rotation,
+       restarts its ack timer and restarts the wait of the two classes
+       carried. Every other pending total keeps its wait. The fields change
+       no earlier than the next cycle.
    * - ``co_ctrl_req``
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
