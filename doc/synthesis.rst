@@ -192,7 +192,7 @@ proves the routed netlist equal to the RTL.
 the flit link synthesis and layout guide), and a failure there stops it
 before the bridge's units unless you add ``-k``.
 
-The full design has about 144,000 cells, past the 40,000 at which the
+The full design has about 147,000 cells, past the 40,000 at which the
 requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
 ``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
@@ -339,8 +339,7 @@ Results
 
 Every figure below was measured on the RTL in this tree. Slack is in ps
 and area in um2. Synthesis slack is the gated figure, with the layout
-estimate. Layout slack is the worst over the WC and BC corners after
-routing.
+estimate.
 
 Synthesis, full design (``make synth``):
 
@@ -350,25 +349,23 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 42
+     - 15
    * - Worst path slack before buffering
-     - -211.2
+     - -123.0
    * - Total negative slack before buffering
-     - -4,230.8
+     - -492.9
    * - Cells
-     - 146,164
+     - 147,186
    * - Registers
-     - 26,057
+     - 26,266
    * - Cell area
-     - 89,156.2
+     - 89,295.0
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-These figures are from the RTL of release 1.1, with the stop at link fall
-and the restructured admission accounting together. Before buffering, two
-units have paths that miss the clock:
+Before buffering, only the admission unit has paths that miss the clock:
 
 .. list-table::
    :header-rows: 1
@@ -376,34 +373,21 @@ units have paths that miss the clock:
 
    * - Slack
      - Path
-   * - -211.2
-     - The packer's dequeue class (``u_pack.u_sched.pk_deq_class``) into
-       the cache entries of the transmit cell queue (``u_adm.u_queue``), a
-       path of 18 cells whose delay is mostly the class's fanout
-   * - -124.4
-     - Replay controller (``u_rpl``)
+   * - -123.0
+     - Within the list lengths of the transmit cell queue
+       (``u_adm.u_queue.list_len``), 32 cells deep
+   * - -77.6
+     - From the registered frees to the free pool of the admission
+       accounting (``u_adm.u_acct.free_pool``), 41 cells deep
 
-The margin of 42 ps on the estimate misses the aim of 125 ps (5% of the
-period). The admission accounting's pool sums, the worst path of release
-1.0 at +4 ps by the estimate and -224.7 ps before buffering, were
-restructured for timing in two steps: a MIN change is staged one cycle
-ahead with its pool change formed from flops, the frees and alphas are
-registered at the unit's ports, and the totals are formed for both answers
-to a grant request, which picks between them last. The accounting no
-longer holds the worst path, which moved to the cell queue and the replay
-controller. The figures move by tens of ps between runs on nearly the same
-RTL, because synthesis restructures the design differently each time. On
-the last five revisions of the restructuring, the accounting's worst path
-before buffering lay between -41 and -270 ps, and the estimate of the
-whole design between +9 and +85 ps.
+On the layout estimate the worst path runs from the accounting's
+best-effort limit (``u_adm.u_acct.be_max_less``) to a bank's next-free
+candidate in the cell store (``u_adm.u_store``). The margin of 15 ps on
+the estimate misses the aim of 125 ps (5% of the period). The figures move
+by tens of ps between runs on nearly the same RTL, because synthesis
+restructures the design differently each time.
 
-Synthesis of each unit alone (``make synth-units``), on the RTL in this
-tree. The adm row was measured again with ``make synth-adm`` after the
-accounting was restructured. Its worst path by the estimate runs from the
-packet limit in the accounting through the grant test to a bank's
-next-free candidate in the cell store, and its worst path before
-buffering lies in the cell queue (``u_queue``). The accounting's own worst
-path before buffering has 62.2 ps of slack.
+Synthesis of each unit alone (``make synth-units``):
 
 .. list-table::
    :header-rows: 1
@@ -416,10 +400,10 @@ path before buffering has 62.2 ps of slack.
      - Macros
      - Result
    * - adm
-     - 41
-     - -175.2
-     - 48,799
-     - 51,554.1
+     - 25
+     - -135.6
+     - 48,832
+     - 51,606.5
      - 20
      - PASS
    * - pack
@@ -430,24 +414,24 @@ path before buffering has 62.2 ps of slack.
      - 0
      - PASS
    * - rpl
-     - 20
-     - -198.0
-     - 1,135
-     - 992.2
+     - 13
+     - -168.7
+     - 1,142
+     - 992.8
      - 3
      - PASS
    * - rxchk
-     - 556
-     - 696.2
-     - 18,175
-     - 2,719.9
+     - 622
+     - 679.3
+     - 18,185
+     - 2,721.5
      - 0
      - PASS
    * - coal
-     - 59
-     - -103.2
-     - 3,098
-     - 473.0
+     - 75
+     - -97.0
+     - 3,816
+     - 578.0
      - 0
      - PASS
    * - rxbuf
@@ -458,22 +442,20 @@ path before buffering has 62.2 ps of slack.
      - 10
      - PASS
    * - lnk
-     - 552
-     - 412.5
-     - 6,067
-     - 931.8
+     - 536
+     - 433.8
+     - 6,035
+     - 933.9
      - 0
      - PASS
 
-The pack, rpl and lnk rows were measured again (``make synth-pack``,
-``make synth-rpl``, ``make synth-lnk``) after the stop at link fall and
-the replay descriptor taken from the ring's read port. The replay
-controller's worst path before buffering now runs from ``rc_ack_seq``
-through the pointer update to the register that qualifies the packer's
-take. In the full design, where the ports see their real neighbours, the
-replay controller's worst path before buffering is at -77.1 ps and the
-packer's at +501.2 ps, so the descriptor from the ring's read port reaches
-the packer's registers in time.
+The admission unit's worst paths, by the estimate and before buffering,
+lie in the cell queue's list lengths (``u_queue``), and the accounting's
+own worst path before buffering has -33.6 ps of slack. The replay
+controller's worst path alone runs from ``rc_ack_seq`` to the register
+that qualifies the packer's take. In the full design, where the ports see
+their real neighbours, the replay controller's worst path before buffering
+is at +42.8 ps.
 
 Layout of each unit, measured by ``make pnr-pack`` and ``make pnr-rxbuf``,
 each with ``SYN_THREADS=2``, on the RTL in this tree and with the

@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 281.0
+     - 225.0
    * - Worst path slack before buffering
-     - 150.1
+     - 177.1
    * - Total negative slack before buffering
      - 0
    * - Cells
-     - 94,092
+     - 94,223
    * - Registers
-     - 15,347
+     - 15,348
    * - Cell area
-     - 47,326.3
+     - 47,332.6
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,42 +51,23 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 315.7
+     - 215.4
    * - ``u_enc``
-     - 1,022.1
+     - 1,049.2
    * - ``u_lnk``
-     - 365.7
+     - 492.9
    * - ``u_rpl``
-     - 237.8
+     - 229.5
    * - ``u_rx``
-     - 150.1
+     - 177.1
    * - ``u_tx``
-     - 422.9
+     - 342.2
 
-On the layout estimate the worst paths run from the beat count of the
-transmit interface's input stage (``u_tx.u_ctl.in_beat_q``) through the
-write enables of its two-flit buffer (``u_tx.u_buf``), each of which
-drives about 100 pins. Before buffering the worst paths run from the
-receive sequencer's E (``u_rx.expected``) into the entries of its NAK
-queue (``u_rx.u_nakq.q_live`` and ``q_first``). No path from a flush
-register is among the four worst of the estimate or the ten worst before
-buffering.
-
-Link control holds the flush in five equal registers, one for its
-register block and one for each unit that reads it (Link control in the
-flit link architecture). The largest of these nets is the receive
-sequencer's, with 320 pins behind its buffers. With a single flush
-register the one net reached 437 pins, and the paths from it into the
-lost-flit counters of the register block left 20.0 ps on the layout
-estimate with the same command. The worst path of that build before
-buffering, 72.1 ps, ran from the encoder's idle count through the
-boundary choice into the NAK queue. The RTL before the retrain go-back
-and link-fall changes, which also had a single flush register, gave
-363 ps on the layout estimate and 80.9 ps before buffering. Before the hole timer's run
-search and the missing runs were registered ahead of the NAK queue, the
-path from E missed by 248 ps before buffering, and the replay
-controller's presented flit missed by 168 ps (Receive sequencer and Replay
-controller in the flit link architecture).
+On the layout estimate the worst path runs from the encoder's run
+register (``u_enc.run_q``), whose net reaches 360 pins, into the entries
+of the receive sequencer's NAK queue (``u_rx.u_nakq``). Before buffering
+the worst path runs from the encoder's ``ack_wait_q`` into the same
+queue, 36 cells deep.
 
 Layout
 ------
@@ -107,7 +88,7 @@ stops it unless you add ``-k``.
 ``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
 flow, and it defaults to every core of the machine.
 
-The whole flit link has 94,092 cells after ``make flink-synth``, past
+The whole flit link has 94,223 cells after ``make flink-synth``, past
 the 40,000 at which the requirements allow a smaller layout, so it is
 laid out unit by unit, with
 the bridge's layout configuration (``syn/config.mk``) and constraints
