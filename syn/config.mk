@@ -40,6 +40,13 @@ endif
 ifeq ($(PNR_TOP),pal_fl_enc)
 export CORE_UTILIZATION ?= 25
 endif
+# The replay controller's three register files need a core 85 um wide for
+# the row of macro_place.tcl. At 40% its core is 50 um wide, and the macro
+# placer put a register file's pin edge under an M5 stripe, which left 478
+# detailed routing violations, so it is laid out at 12%
+ifeq ($(PNR_TOP),pal_rpl)
+export CORE_UTILIZATION ?= 12
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export CORE_ASPECT_RATIO = 1

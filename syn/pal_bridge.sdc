@@ -12,7 +12,7 @@ set block_input_patterns {s_axis_* m_axis_* m_xoff phy_* psel penable pwrite pad
 
 # Every other data input of a unit is driven by a neighbouring unit, whose
 # clock tree a unit laid out alone does not see. Such an input changes no
-# earlier than the neighbour's outputs, which changed 109 ps or more after
+# earlier than the neighbour's outputs, which changed 105 ps or more after
 # the clock edge at the fast corner in every routed unit. The layout check
 # fails a unit whose outputs to its neighbours change earlier than this.
 set unit_input_delay_min 100
