@@ -207,9 +207,11 @@ files in one row along the top of the core, a channel apart, with each pin
 edge between two M5 power stripes. Left to the macro placer, the four link
 table register files of ``adm`` were grouped with their pin edges facing and
 one edge under a stripe, and routing ended with about 700 DRC violations.
-A core too narrow for the row (``rpl``) leaves them to the placer. Hold is
-repaired with a 20 ps margin, because without it a cell-store macro data pin
-of ``rxbuf`` ended 3.5 ps short at the fast corner.
+The replay controller's core is widened for the row (below), because at
+40% the macro placer put a register file's pin edge under a stripe and
+routing left 478 violations. Hold is repaired with a 20 ps margin,
+because without it a cell-store macro data pin of ``rxbuf`` ended 3.5 ps
+short at the fast corner.
 
 The layout flow reports one worst setup and one worst hold slack over both
 corners. After the flow, the router's timer reads the routed design and its
@@ -457,11 +459,12 @@ that qualifies the packer's take. In the full design, where the ports see
 their real neighbours, the replay controller's worst path before buffering
 is at +42.8 ps.
 
-Layout of each unit, measured by ``make pnr-pack`` and ``make pnr-rxbuf``,
-each with ``SYN_THREADS=2``, on the RTL in this tree and with the
-constraints and settings in ``syn/``. The other units (adm, rpl, rxchk,
-coal and lnk) have not been laid out with these constraints. Cells are the
-standard cells after layout, buffers and tap cells included.
+Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
+each of the seven units, on the RTL in this tree and with the constraints
+and settings in ``syn/``. ``pack`` and ``rxbuf`` were laid out before the
+last changes to the other units, which left their RTL and the shared files
+as they are. Cells are the standard cells after layout, buffers and tap
+cells included.
 
 .. list-table::
    :header-rows: 1
@@ -472,11 +475,35 @@ standard cells after layout, buffers and tap cells included.
      - Macros
      - Die area
      - Utilization
+   * - adm
+     - 91,546
+     - 9,213.0
+     - 16 ``fakeram7_256x256``, 4 ``fakeregfile_128x64``
+     - 212,824.0
+     - 25%
    * - pack
      - 30,769
      - 4,127.7
      - 0
      - 9,924.3
+     - 40%
+   * - rpl
+     - 3,900
+     - 283.8
+     - 3 ``fakeregfile_128x64``
+     - 9,165.8
+     - 12%
+   * - rxchk
+     - 25,540
+     - 3,278.6
+     - 0
+     - 7,479.5
+     - 40%
+   * - coal
+     - 4,871
+     - 644.9
+     - 0
+     - 1,765.2
      - 40%
    * - rxbuf
      - 75,737
@@ -484,6 +511,18 @@ standard cells after layout, buffers and tap cells included.
      - 8 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
      - 75,443.1
      - 40%
+   * - lnk
+     - 7,636
+     - 1,037.8
+     - 0
+     - 2,737.2
+     - 40%
+
+The core utilization of each unit is set in ``syn/config.mk``. The
+admission unit's register files congest routing, so it is laid out at
+25%: global routing fails at 40%, and at 30% detailed routing left five
+violations in one spot. The replay controller is laid out at 12%, so
+that its core is wide enough for the row of register files.
 
 Slack of each check at each corner, the worst over every path of the unit:
 
@@ -499,6 +538,15 @@ Slack of each check at each corner, the worst over every path of the unit:
      - Recovery BC
      - Removal WC
      - Removal BC
+   * - adm
+     - 436.1
+     - 1,330.6
+     - 48.2
+     - 13.5
+     - 681.1
+     - 1,371.2
+     - 232.8
+     - 105.5
    * - pack
      - 706.0
      - 1,371.0
@@ -508,6 +556,33 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 1,779.4
      - 93.0
      - 44.3
+   * - rpl
+     - 349.5
+     - 1,169.7
+     - 43.9
+     - 16.2
+     - 1,853.3
+     - 1,911.7
+     - 78.2
+     - 50.5
+   * - rxchk
+     - 927.4
+     - 1,471.1
+     - 54.9
+     - 21.5
+     - 1,815.2
+     - 1,893.6
+     - 72.3
+     - 44.6
+   * - coal
+     - 686.3
+     - 1,347.7
+     - 53.7
+     - 26.5
+     - 1,756.6
+     - 1,861.5
+     - 73.0
+     - 45.9
    * - rxbuf
      - 862.0
      - 1,460.4
@@ -517,6 +592,15 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 1,515.9
      - 207.2
      - 93.0
+   * - lnk
+     - 669.4
+     - 1,349.6
+     - 57.4
+     - 29.8
+     - 1,603.9
+     - 1,795.2
+     - 67.2
+     - 45.1
 
 Routing, the earliest change of an output to a neighbouring unit at the
 fast corner, and the proof:
@@ -531,12 +615,40 @@ fast corner, and the proof:
      - Equivalence
      - Wall time
      - Result
+   * - adm
+     - 78,670 of 78,670
+     - 0
+     - 242.4
+     - Equal
+     - 12 min
+     - PASS
    * - pack
      - 33,450 of 33,450
      - 0
      - 146.5
      - Equal
      - 6 min
+     - PASS
+   * - rpl
+     - 2,370 of 2,370
+     - 0
+     - 124.3
+     - Equal
+     - 1 min
+     - PASS
+   * - rxchk
+     - 28,012 of 28,012
+     - 0
+     - 143.3
+     - Equal
+     - 3 min
+     - PASS
+   * - coal
+     - 4,889 of 4,889
+     - 0
+     - 105.4
+     - Equal
+     - 1 min
      - PASS
    * - rxbuf
      - 73,102 of 73,102
@@ -545,10 +657,17 @@ fast corner, and the proof:
      - Equal
      - 13 min
      - PASS
+   * - lnk
+     - 7,316 of 7,316
+     - 0
+     - 114.9
+     - Equal
+     - 1 min
+     - PASS
 
 No unit has an antenna violation. The wall time is that of the make
-target, synthesis and the proof included, with two layouts running at a
-time on a shared machine.
+target, synthesis and the proof included. The admission unit was laid
+out alone and the others two at a time, on a shared machine.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC

@@ -113,12 +113,12 @@ negative setup, hold, recovery or removal slack at the slow (WC) and fast
 Layout results
 --------------
 
-Measured by ``make flpnr-enc``, ``flpnr-dec``, ``flpnr-tx`` and
-``flpnr-rpl``, each with ``SYN_THREADS=2``, on the RTL in this tree and
-with the constraints and settings in ``syn/``. Link control and the
-receive sequencer (``lnk`` and ``rx``) have not been laid out with these
-constraints. Cells are the standard cells after layout, with buffers and
-tap cells. Slack is in ps, area in um2.
+Measured by ``make flpnr-<unit> SYN_THREADS=2`` for each of the six units,
+on the RTL in this tree and with the constraints and settings in ``syn/``.
+``enc``, ``dec``, ``tx`` and ``rpl`` were laid out before the last changes
+to link control and the receive sequencer, which left their RTL and the
+shared files as they are. Cells are the standard cells after layout, with
+buffers and tap cells. Slack is in ps, area in um2.
 
 .. list-table::
    :header-rows: 1
@@ -141,6 +141,12 @@ tap cells. Slack is in ps, area in um2.
      - 0
      - 18,445.4
      - 40%
+   * - ``lnk``
+     - 5,187
+     - 657.2
+     - 0
+     - 1,818.5
+     - 40%
    * - ``tx``
      - 32,037
      - 4,268.0
@@ -152,6 +158,12 @@ tap cells. Slack is in ps, area in um2.
      - 814.3
      - 4 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
      - 31,456.6
+     - 40%
+   * - ``rx``
+     - 26,170
+     - 2,601.3
+     - 8 ``fakeram7_256x256``
+     - 61,697.1
      - 40%
 
 Slack of each check at each corner, the worst over every path of the unit:
@@ -186,6 +198,15 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 1,770.6
      - 126.6
      - 60.5
+   * - ``lnk``
+     - 634.6
+     - 1,322.5
+     - 39.8
+     - 28.3
+     - 1,745.4
+     - 1,857.3
+     - 78.3
+     - 47.1
    * - ``tx``
      - 824.3
      - 1,172.4
@@ -204,6 +225,15 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 1,730.9
      - 151.1
      - 87.2
+   * - ``rx``
+     - 862.7
+     - 1,449.2
+     - 75.8
+     - 27.1
+     - 1,286.3
+     - 1,637.6
+     - 193.0
+     - 98.4
 
 Routing, the earliest change of an output to a neighbouring unit at the
 fast corner, and the proof:
@@ -232,6 +262,13 @@ fast corner, and the proof:
      - Equal
      - 10 min
      - PASS
+   * - ``lnk``
+     - 5,043 of 5,043
+     - 0
+     - 106.4
+     - Equal
+     - 1 min
+     - PASS
    * - ``tx``
      - 34,150 of 34,150
      - 0
@@ -245,6 +282,13 @@ fast corner, and the proof:
      - 181.4
      - Equal
      - 6 min
+     - PASS
+   * - ``rx``
+     - 24,730 of 24,730
+     - 0
+     - 210.1
+     - Equal
+     - 3 min
      - PASS
 
 No unit has an antenna violation. The equivalence proof starts both
