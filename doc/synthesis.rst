@@ -160,7 +160,10 @@ that time is the neighbour's clock tree, which a unit laid out alone does
 not see. The layout check prints the earliest change of a unit's outputs to
 its neighbours at each corner (``unit output BC`` in ``check.txt``), and it
 fails the unit if that comes earlier than the 100 ps minimum delay of unit
-inputs. A whole block has only block inputs. If you add a block port, give
+inputs. For that figure, an output whose name matches an input pattern
+above or ``die_credit_*``, ``prdata``, ``pready``, ``pslverr``, ``irq`` or
+``xoff`` is a block output, and every other output drives a neighbouring
+unit. A whole block has only block inputs. If you add a block port, give
 it a name that matches a pattern, or it is timed as a unit input.
 
 The release of ``rst_n`` must reach the block's port between 50 ps and

@@ -29,8 +29,8 @@ foreach corner $corners {
 }
 
 # Ports of the blocks pal_bridge, pal_flink and pal_tm, as they appear on
-# each unit, named by the patterns of the constraints. Every other output
-# of a unit drives a neighbouring unit.
+# each unit. The inputs among them are those of the constraints, and every
+# other output of a unit drives a neighbouring unit.
 set block_port_patterns {s_axis_* m_axis_* m_xoff die_credit_* phy_* psel penable pwrite paddr pwdata
   prdata pready pslverr irq xoff pause}
 set unit_outputs {}
