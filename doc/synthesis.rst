@@ -92,9 +92,10 @@ register files side by side and the walk ring one.
 Constraints
 -----------
 
-The constraints are in ``syn/pal_bridge.sdc``. They hold for the full design
-and for each unit alone, because they name only ``clk``, ``rst_n`` and the
-lists of inputs and outputs.
+The constraints are in ``syn/pal_bridge.sdc``, and the bridge, the flit
+link and the traffic manager share them for synthesis and layout, whole or
+unit by unit. They name only ``clk`` and ``rst_n``, and they sort the other
+inputs by name.
 
 .. list-table::
    :header-rows: 1
@@ -115,29 +116,68 @@ lists of inputs and outputs.
    * - Input and output delay, maximum
      - 500 ps
      - A fifth of the period is left to the logic outside the port
-   * - Input and output delay, minimum
+   * - Output delay, minimum
      - 50 ps
      - Earliest change after the clock edge, for hold
-   * - Driving cell
+   * - Input delay of a block input, minimum
+     - 50 ps
+     - Earliest change after the clock edge, for hold
+   * - Input delay of a unit input, minimum
+     - 100 ps
+     - Earliest change of a neighbouring unit's output, below
+   * - Input delay of ``rst_n``, in layout
+     - 500 ps maximum, 50 ps minimum
+     - The release is synchronous to ``clk``, and recovery and removal are
+       checked at every reset pin
+   * - False path from ``rst_n``, in synthesis
+     - All paths
+     - Before placement the reset net is one unbuffered tree, so only data
+       pins are timed
+   * - Driving cell of every input but ``clk``
      - ``BUFx2_ASAP7_75t_R``
      - A typical driver on the die
    * - Output load
      - 4 fF
      - A few gate inputs and a short wire
-   * - False path from ``rst_n``
-     - All paths
-     - The reset is asynchronous and its release is synchronized to ``clk``
-       before the port. Before placement its net is one unbuffered tree, so
-       only data pins are timed.
 
 The times are in picoseconds and the loads in femtofarads, the units of the
-ASAP7 Liberty files. Every input except ``clk`` and ``rst_n`` and every output
-has both a minimum and a maximum delay.
+ASAP7 Liberty files. In layout, every input except ``clk`` and every
+output has both a minimum and a maximum delay. In synthesis, ``rst_n`` has
+neither.
 
-A unit synthesized alone sees the same 500 ps input delay on every port.
-Every signal between units leaves a flip-flop, so inside the full design such
-a port arrives far earlier, and the figures of a unit alone are pessimistic
-for paths that start at its inputs.
+A block input is an input whose name matches one of these patterns, which
+cover the ports of ``pal_bridge``, ``pal_flink`` and ``pal_tm`` as they
+appear on each unit:
+
+.. code-block:: text
+
+   s_axis_*  m_axis_*  m_xoff  phy_*  psel  penable  pwrite  paddr  pwdata  pause
+
+Every other input of a unit is driven by a neighbouring unit, and its name
+begins with that unit's prefix (``lk_``, ``rc_`` or ``fk_``, for example).
+Such an input changes no earlier than the neighbour's outputs, and most of
+that time is the neighbour's clock tree, which a unit laid out alone does
+not see. The layout check prints the earliest change of a unit's outputs to
+its neighbours at each corner (``unit output BC`` in ``check.txt``), and it
+fails the unit if that comes earlier than the 100 ps minimum delay of unit
+inputs. For that figure, an output whose name matches an input pattern
+above or ``die_credit_*``, ``prdata``, ``pready``, ``pslverr``, ``irq`` or
+``xoff`` is a block output, and every other output drives a neighbouring
+unit. A whole block has only block inputs. If you add a block port, give
+it a name that matches a pattern, or it is timed as a unit input.
+
+The release of ``rst_n`` must reach the block's port between 50 ps and
+500 ps after a rising edge of ``clk``, as from a reset synchronizer clocked
+by ``clk``. Its assertion is asynchronous and needs no timing. Synthesis
+leaves ``rst_n`` untimed, and the layout flow sets the environment variable
+``TIME_RESET`` to 1 (``syn/config.mk``), with which the constraints give
+``rst_n`` its input delays. The layout then buffers the reset net, repairs
+recovery and removal with the data paths, and checks them at both corners.
+
+A unit synthesized alone sees the same 500 ps maximum delay on every
+input. An input driven by a neighbouring unit's flip-flop arrives far
+earlier inside the full design, so the figures of a unit alone are
+pessimistic for paths that start at such an input.
 
 Layout
 ------
@@ -155,13 +195,13 @@ proves the routed netlist equal to the RTL.
 the flit link synthesis and layout guide), and a failure there stops it
 before the bridge's units unless you add ``-k``.
 
-The full design has about 144,000 cells, past the 40,000 at which the
+The full design has about 147,000 cells, past the 40,000 at which the
 requirements allow a smaller layout, so the layout runs unit by unit from one
 configuration (``syn/config.mk``) and the same constraints. ``adm`` and
 ``rxbuf`` are each past 40,000 cells as well, and the sizes are set in the
 shared parameter file, so they are laid out at full size. A unit's layout is
-in ``build/syn/pnr/pal_<unit>/``, with ``check.txt`` and the equivalence run in
-``eqc/``.
+in ``build/syn/pnr/pal_<unit>/``, with ``check.txt``, ``corners.txt`` and the
+equivalence run in ``eqc/``.
 
 The configuration reads the two macro LEF and Liberty files, signs off at the
 slow (WC) and fast (BC) corners, keeps a 2 um halo round each macro and allows
@@ -170,13 +210,24 @@ files in one row along the top of the core, a channel apart, with each pin
 edge between two M5 power stripes. Left to the macro placer, the four link
 table register files of ``adm`` were grouped with their pin edges facing and
 one edge under a stripe, and routing ended with about 700 DRC violations.
-A core too narrow for the row (``rpl``) leaves them to the placer. Hold is
-repaired with a 20 ps margin, because without it a cell-store macro data pin
-of ``rxbuf`` ended 3.5 ps short at the fast corner.
+The replay controller's core is widened for the row (below), because at
+40% the macro placer put a register file's pin edge under a stripe and
+routing left 478 violations. Hold is repaired with a 20 ps margin,
+because without it a cell-store macro data pin of ``rxbuf`` ended 3.5 ps
+short at the fast corner.
 
-The check fails unless every net is routed, the
-router reports no DRC violation or antenna violation, and setup and hold
-slack are not negative at either corner.
+The layout flow reports one worst setup and one worst hold slack over both
+corners. After the flow, the router's timer reads the routed design and its
+parasitics once more (``syn/corner_slack.tcl``) and writes to
+``corners.txt`` the worst setup, hold, recovery and removal slack of each
+corner, the clock latency, and the earliest change of an output to a
+neighbouring unit. The check (``syn/pnr_check.py``) fails unless every net
+is routed, the router reports no DRC or antenna violation, and none of the
+four slacks is negative at the slow (WC) or fast (BC) corner. It also fails
+when an output to a neighbouring unit changes earlier than the minimum
+delay of unit inputs, when a report, a section of ``corners.txt`` or a
+figure is missing, or when the count of a macro kind in the routed netlist
+differs from the expected one.
 
 Gate-level simulation
 ---------------------
@@ -293,8 +344,7 @@ Results
 
 Every figure below was measured on the RTL in this tree. Slack is in ps
 and area in um2. Synthesis slack is the gated figure, with the layout
-estimate. Layout slack is the worst over the WC and BC corners after
-routing.
+estimate.
 
 Synthesis, full design (``make synth``):
 
@@ -304,25 +354,23 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 42
+     - 15
    * - Worst path slack before buffering
-     - -211.2
+     - -123.0
    * - Total negative slack before buffering
-     - -4,230.8
+     - -492.9
    * - Cells
-     - 146,164
+     - 147,186
    * - Registers
-     - 26,057
+     - 26,266
    * - Cell area
-     - 89,156.2
+     - 89,295.0
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-These figures are from the RTL of release 1.1, with the stop at link fall
-and the restructured admission accounting together. Before buffering, two
-units have paths that miss the clock:
+Before buffering, only the admission unit has paths that miss the clock:
 
 .. list-table::
    :header-rows: 1
@@ -330,34 +378,21 @@ units have paths that miss the clock:
 
    * - Slack
      - Path
-   * - -211.2
-     - The packer's dequeue class (``u_pack.u_sched.pk_deq_class``) into
-       the cache entries of the transmit cell queue (``u_adm.u_queue``), a
-       path of 18 cells whose delay is mostly the class's fanout
-   * - -124.4
-     - Replay controller (``u_rpl``)
+   * - -123.0
+     - Within the list lengths of the transmit cell queue
+       (``u_adm.u_queue.list_len``), 32 cells deep
+   * - -77.6
+     - From the registered frees to the free pool of the admission
+       accounting (``u_adm.u_acct.free_pool``), 41 cells deep
 
-The margin of 42 ps on the estimate misses the aim of 125 ps (5% of the
-period). The admission accounting's pool sums, the worst path of release
-1.0 at +4 ps by the estimate and -224.7 ps before buffering, were
-restructured for timing in two steps: a MIN change is staged one cycle
-ahead with its pool change formed from flops, the frees and alphas are
-registered at the unit's ports, and the totals are formed for both answers
-to a grant request, which picks between them last. The accounting no
-longer holds the worst path, which moved to the cell queue and the replay
-controller. The figures move by tens of ps between runs on nearly the same
-RTL, because synthesis restructures the design differently each time. On
-the last five revisions of the restructuring, the accounting's worst path
-before buffering lay between -41 and -270 ps, and the estimate of the
-whole design between +9 and +85 ps.
+On the layout estimate the worst path runs from the accounting's
+best-effort limit (``u_adm.u_acct.be_max_less``) to a bank's next-free
+candidate in the cell store (``u_adm.u_store``). The margin of 15 ps on
+the estimate misses the aim of 125 ps (5% of the period). The figures move
+by tens of ps between runs on nearly the same RTL, because synthesis
+restructures the design differently each time.
 
-Synthesis of each unit alone (``make synth-units``), on the RTL in this
-tree. The adm row was measured again with ``make synth-adm`` after the
-accounting was restructured. Its worst path by the estimate runs from the
-packet limit in the accounting through the grant test to a bank's
-next-free candidate in the cell store, and its worst path before
-buffering lies in the cell queue (``u_queue``). The accounting's own worst
-path before buffering has 62.2 ps of slack.
+Synthesis of each unit alone (``make synth-units``):
 
 .. list-table::
    :header-rows: 1
@@ -370,10 +405,10 @@ path before buffering has 62.2 ps of slack.
      - Macros
      - Result
    * - adm
-     - 41
-     - -175.2
-     - 48,799
-     - 51,554.1
+     - 25
+     - -135.6
+     - 48,832
+     - 51,606.5
      - 20
      - PASS
    * - pack
@@ -384,24 +419,24 @@ path before buffering has 62.2 ps of slack.
      - 0
      - PASS
    * - rpl
-     - 20
-     - -198.0
-     - 1,135
-     - 992.2
+     - 13
+     - -168.7
+     - 1,142
+     - 992.8
      - 3
      - PASS
    * - rxchk
-     - 556
-     - 696.2
-     - 18,175
-     - 2,719.9
+     - 622
+     - 679.3
+     - 18,185
+     - 2,721.5
      - 0
      - PASS
    * - coal
-     - 59
-     - -103.2
-     - 3,098
-     - 473.0
+     - 75
+     - -97.0
+     - 3,816
+     - 578.0
      - 0
      - PASS
    * - rxbuf
@@ -412,122 +447,230 @@ path before buffering has 62.2 ps of slack.
      - 10
      - PASS
    * - lnk
-     - 552
-     - 412.5
-     - 6,067
-     - 931.8
+     - 536
+     - 433.8
+     - 6,035
+     - 933.9
      - 0
      - PASS
 
-The pack, rpl and lnk rows were measured again (``make synth-pack``,
-``make synth-rpl``, ``make synth-lnk``) after the stop at link fall and
-the replay descriptor taken from the ring's read port. The replay
-controller's worst path before buffering now runs from ``rc_ack_seq``
-through the pointer update to the register that qualifies the packer's
-take. In the full design, where the ports see their real neighbours, the
-replay controller's worst path before buffering is at -77.1 ps and the
-packer's at +501.2 ps, so the descriptor from the ring's read port reaches
-the packer's registers in time. The layout of the three units was run
-again on that RTL (``make pnr-pack``, ``make pnr-rpl``, ``make pnr-lnk``).
+The admission unit's worst paths, by the estimate and before buffering,
+lie in the cell queue's list lengths (``u_queue``), and the accounting's
+own worst path before buffering has -33.6 ps of slack. The replay
+controller's worst path alone runs from ``rc_ack_seq`` to the register
+that qualifies the packer's take. In the full design, where the ports see
+their real neighbours, the replay controller's worst path before buffering
+is at +42.8 ps.
 
-Layout of each unit (``make pnr``), measured on the RTL in this tree with
-the constraints and settings in ``syn/``. The adm row was measured again
-with ``make pnr-adm`` after the accounting was restructured. Cells are the standard cells
-after layout, buffers and tap cells included. Every routed netlist was
-proved equal to its RTL. The admission unit is laid out at 25% core
-utilization and the others at 40% (``syn/config.mk``), because the
-admission unit's register files congest routing: global routing fails at
-40%, and at 30% detailed routing left five violations in one spot.
+Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
+each of the seven units, on the RTL in this tree and with the constraints
+and settings in ``syn/``. ``pack`` and ``rxbuf`` were laid out before the
+last changes to the other units, which left their RTL and the shared files
+as they are. Cells are the standard cells after layout, buffers and tap
+cells included.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Cell area
      - Macros
      - Die area
-     - Setup slack
-     - Hold slack
+     - Utilization
+   * - adm
+     - 91,546
+     - 9,213.0
+     - 16 ``fakeram7_256x256``, 4 ``fakeregfile_128x64``
+     - 212,824.0
+     - 25%
+   * - pack
+     - 30,769
+     - 4,127.7
+     - 0
+     - 9,924.3
+     - 40%
+   * - rpl
+     - 3,900
+     - 283.8
+     - 3 ``fakeregfile_128x64``
+     - 9,165.8
+     - 12%
+   * - rxchk
+     - 25,540
+     - 3,278.6
+     - 0
+     - 7,479.5
+     - 40%
+   * - coal
+     - 4,871
+     - 644.9
+     - 0
+     - 1,765.2
+     - 40%
+   * - rxbuf
+     - 75,737
+     - 8,966.7
+     - 8 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
+     - 75,443.1
+     - 40%
+   * - lnk
+     - 7,636
+     - 1,037.8
+     - 0
+     - 2,737.2
+     - 40%
+
+The core utilization of each unit is set in ``syn/config.mk``. The
+admission unit's register files congest routing, so it is laid out at
+25%: global routing fails at 40%, and at 30% detailed routing left five
+violations in one spot. The replay controller is laid out at 12%, so
+that its core is wide enough for the row of register files.
+
+Slack of each check at each corner, the worst over every path of the unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+   * - adm
+     - 436.1
+     - 1,330.6
+     - 48.2
+     - 13.5
+     - 681.1
+     - 1,371.2
+     - 232.8
+     - 105.5
+   * - pack
+     - 706.0
+     - 1,371.0
+     - 30.3
+     - 19.8
+     - 1,558.3
+     - 1,779.4
+     - 93.0
+     - 44.3
+   * - rpl
+     - 349.5
+     - 1,169.7
+     - 43.9
+     - 16.2
+     - 1,853.3
+     - 1,911.7
+     - 78.2
+     - 50.5
+   * - rxchk
+     - 927.4
+     - 1,471.1
+     - 54.9
+     - 21.5
+     - 1,815.2
+     - 1,893.6
+     - 72.3
+     - 44.6
+   * - coal
+     - 686.3
+     - 1,347.7
+     - 53.7
+     - 26.5
+     - 1,756.6
+     - 1,861.5
+     - 73.0
+     - 45.9
+   * - rxbuf
+     - 862.0
+     - 1,460.4
+     - 56.7
+     - 12.1
+     - 1,023.3
+     - 1,515.9
+     - 207.2
+     - 93.0
+   * - lnk
+     - 669.4
+     - 1,349.6
+     - 57.4
+     - 29.8
+     - 1,603.9
+     - 1,795.2
+     - 67.2
+     - 45.1
+
+Routing, the earliest change of an output to a neighbouring unit at the
+fast corner, and the proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
      - Nets routed
      - DRC
+     - Unit output BC
      - Equivalence
+     - Wall time
      - Result
    * - adm
-     - 86,545
-     - 20
-     - 212,611
-     - 235.4
-     - 8.0
-     - 73,653 of 73,653
+     - 78,670 of 78,670
      - 0
+     - 242.4
      - Equal
+     - 12 min
      - PASS
    * - pack
-     - 29,801
+     - 33,450 of 33,450
      - 0
-     - 9,924
-     - 710.4
-     - 21.8
-     - 32,482 of 32,482
-     - 0
+     - 146.5
      - Equal
+     - 6 min
      - PASS
    * - rpl
-     - 2,585
-     - 3
-     - 2,941
-     - 417.6
-     - 23.6
-     - 2,247 of 2,247
+     - 2,370 of 2,370
      - 0
+     - 124.3
      - Equal
+     - 1 min
      - PASS
    * - rxchk
-     - 23,543
+     - 28,012 of 28,012
      - 0
-     - 7,475
-     - 1,064.2
-     - 21.5
-     - 26,022 of 26,022
-     - 0
+     - 143.3
      - Equal
+     - 3 min
      - PASS
    * - coal
-     - 4,082
+     - 4,889 of 4,889
      - 0
-     - 1,474
-     - 664.8
-     - 26.7
-     - 4,135 of 4,135
-     - 0
+     - 105.4
      - Equal
+     - 1 min
      - PASS
    * - rxbuf
-     - 66,590
-     - 10
-     - 75,443
-     - 803.1
-     - 6.6
-     - 63,878 of 63,878
+     - 73,102 of 73,102
      - 0
+     - 233.3
      - Equal
+     - 13 min
      - PASS
    * - lnk
-     - 7,640
+     - 7,316 of 7,316
      - 0
-     - 2,732
-     - 824.5
-     - 29.2
-     - 7,320 of 7,320
-     - 0
+     - 114.9
      - Equal
+     - 1 min
      - PASS
 
-The minimum input delay of every unit includes the clock insertion delay
-in front of the neighbouring unit's flops (``syn/pal_bridge.sdc``). With a
-minimum of 50 ps, as if those flops had no clock tree, the receive buffer
-missed hold by 5.1 ps, and by 82 ps once its cell register stopped
-shifting, because hold repair at the input ports ran out of buffers.
+No unit has an antenna violation. The wall time is that of the make
+target, synthesis and the proof included. The admission unit was laid
+out alone and the others two at a time, on a shared machine.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC

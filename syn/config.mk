@@ -9,6 +9,10 @@ export DESIGN_NICKNAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
 
+# Time the release of rst_n at every reset pin. Synthesis leaves it as a
+# false path, because its net is not buffered before placement.
+export TIME_RESET = 1
+
 # RAM macros of the cell stores, link tables and descriptor rings
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 	$(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
@@ -35,6 +39,13 @@ endif
 # edge holds only 1,692 pin slots, so it is laid out at 25%
 ifeq ($(PNR_TOP),pal_fl_enc)
 export CORE_UTILIZATION ?= 25
+endif
+# The replay controller's three register files need a core 85 um wide for
+# the row of macro_place.tcl. At 40% its core is 50 um wide, and the macro
+# placer put a register file's pin edge under an M5 stripe, which left 478
+# detailed routing violations, so it is laid out at 12%
+ifeq ($(PNR_TOP),pal_rpl)
+export CORE_UTILIZATION ?= 12
 endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

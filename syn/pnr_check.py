@@ -20,30 +20,62 @@ def metric(data, key, source):
     return data[key]
 
 
-def corner_slacks(path):
-    """Worst setup and hold slack of each corner from the corner report"""
+CHECKS = ("setup", "hold", "recovery", "removal")
+
+
+def corner_report(path):
+    """Worst slack of each check, clock latency and earliest unit output at each corner"""
     if not path.is_file():
         raise FileNotFoundError(f"missing {path}")
     slacks = {}
+    latency = {}
+    earliest = {}
     current = None
     for line in path.read_text().splitlines():
-        heading = re.match(r"^corner (WC|BC) (setup|hold)$", line)
+        heading = re.match(r"^corner (WC|BC) (setup|hold|recovery|removal|clock latency|earliest unit output)$", line)
         if heading:
             current = (heading.group(1), heading.group(2))
             continue
-        row = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
-        if current and row:
-            value = float(row.group(2))
-            slacks[current] = min(value, slacks.get(current, value))
-        elif not line.strip():
-            current = None
+        if current is None:
+            continue
+        corner, section = current
+        if section in CHECKS:
+            row = re.match(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$", line)
+            if row:
+                value = float(row.group(2))
+                slacks[current] = min(value, slacks.get(current, value))
+        elif section == "clock latency":
+            row = re.match(r"^\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?) latency$", line)
+            if row:
+                low, high = float(row.group(1)), float(row.group(2))
+                old_low, old_high = latency.get(corner, (low, high))
+                latency[corner] = (min(low, old_low), max(high, old_high))
+        else:
+            row = re.match(r"^\S+ \(output\)\s+(-?\d+(?:\.\d+)?)\s+(-?\d+(?:\.\d+)?)\s+", line)
+            if row:
+                value = float(row.group(2))
+                earliest[corner] = min(value, earliest.get(corner, value))
     ordered = {}
     for corner in ("WC", "BC"):
-        for kind in ("setup", "hold"):
+        for kind in CHECKS:
             if (corner, kind) not in slacks:
                 raise ValueError(f"no {kind} slack at corner {corner} in {path}")
             ordered[(corner, kind)] = slacks[(corner, kind)]
-    return ordered
+        if corner not in latency:
+            raise ValueError(f"no clock latency at corner {corner} in {path}")
+        if corner not in earliest:
+            raise ValueError(f"no earliest unit output at corner {corner} in {path}")
+    return ordered, latency, earliest
+
+
+def unit_input_delay_min(sdc):
+    """Minimum input delay that the constraints give inputs from a neighbouring unit"""
+    if not sdc.is_file():
+        raise FileNotFoundError(f"missing {sdc}")
+    found = re.search(r"^set unit_input_delay_min (\d+(?:\.\d+)?)$", sdc.read_text(), re.MULTILINE)
+    if not found:
+        raise ValueError(f"no unit_input_delay_min in {sdc}")
+    return float(found.group(1))
 
 
 def macro_kinds(netlist, expected):
@@ -59,7 +91,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, type=Path)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--corners", type=Path, help="report of the slack at each corner")
+    parser.add_argument("--corners", required=True, type=Path, help="report of the slack at each corner")
+    parser.add_argument("--sdc", required=True, type=Path, help="constraints of the layout")
     parser.add_argument("--macros", help="expected macros as KIND:COUNT words")
     args = parser.parse_args()
 
@@ -86,7 +119,8 @@ def main():
             "drc": metric(route, "detailedroute__route__drc_errors", "5_2_route"),
             "antenna": metric(route, "detailedroute__antenna__violating__nets", "5_2_route"),
         }
-        corners = corner_slacks(args.corners) if args.corners else {}
+        corners, latency, earliest = corner_report(args.corners)
+        input_min = unit_input_delay_min(args.sdc)
         drc_report = reports / "5_route_drc.rpt"
         if not drc_report.is_file():
             raise FileNotFoundError(f"missing {drc_report}")
@@ -116,6 +150,13 @@ def main():
     for (corner, kind), value in corners.items():
         label = f"{kind} slack {corner}"
         print(f"{label:<19}{value:10.1f} ps")
+    for corner in ("WC", "BC"):
+        low, high = latency[corner]
+        label = f"clock latency {corner}"
+        print(f"{label:<19}{low:10.1f} to {high:.1f} ps")
+    for corner in ("WC", "BC"):
+        label = f"unit output {corner}"
+        print(f"{label:<19}{earliest[corner]:10.1f} ps")
     print(f"nets routed        {figures['routed']:10d} of {figures['nets']}")
     print(f"router DRC errors  {figures['drc']:10d}")
     print(f"antenna nets       {figures['antenna']:10d}")
@@ -134,6 +175,13 @@ def main():
     for (corner, kind), value in corners.items():
         if value < 0:
             failures.append(f"{kind} slack {value:.1f} ps at corner {corner}")
+    # The neighbours' input delays assume that no output changes earlier
+    for corner, value in earliest.items():
+        if value < input_min:
+            failures.append(
+                f"an output to a neighbouring unit changes {value:.1f} ps after the clock at corner "
+                f"{corner}, before the {input_min:.0f} ps minimum delay of unit inputs"
+            )
     if figures["routed"] < figures["nets"]:
         failures.append(f"{figures['nets'] - figures['routed']} nets not routed")
     if figures["drc"] != 0:
