@@ -483,7 +483,8 @@ Packer, coalescer (``pal_coal``) and link control
      - Header ack, NAK flag and the two credit entries for the next flit.
    * - ``pk_fields_take``
      - Pulse in the cycle in which the packer latches the four fields above
-       into a flit that will be sent (data or normal control). The
+       into a data or normal control flit whose first beat goes out, also
+       one that a link fall then cuts short. The
        coalescer then clears the NAK, advances the credit rotation,
        restarts its ack timer and restarts the wait of the two classes
        carried. Every other pending total keeps its wait. The fields change
@@ -491,7 +492,9 @@ Packer, coalescer (``pal_coal``) and link control
    * - ``co_ctrl_req``
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
-       data flit is ready, and ``pk_fields_take`` clears it.
+       data flit is ready. ``pk_fields_take`` clears it unless a due total
+       is left out of the flit, which keeps it up until a flit carries
+       that total.
    * - ``co_ctrl_more``
      - A due total is left out of the two credit entries now offered, so a
        control flit is wanted even after the next take. A flit takes the

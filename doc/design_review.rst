@@ -326,3 +326,94 @@ has its own tests.
      - ``retrain`` (a sweep of trainings from 1 to 2,000 cycles, asked
        by either end or both, in traffic and in a replay), unit-lnk,
        unit-pack, unit-rpl, the replay controller's proofs
+
+Coalescing, die credit, flush and link control changes
+------------------------------------------------------
+
+A reviewer who had only the requirements and the documents worked cases
+through four changes: die credits judged at the beat's transfer, the ACK
+check during the flush walk, per-class coalescing waits with control
+flits back to back, and the link control changes to REWINDS, LINK_DOWN,
+INIT withdrawal and REINIT. The findings were then checked against the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - The handshake completes while the transmit flush walk still runs,
+       so the bridge is ACTIVE with the old session's numbers in the
+       replay controller. The new session's acks and NAKs could move the
+       old ring, a control flit could carry the old next number, and a
+       link fall could replay an old flit.
+     - high
+     - None needed in the RTL. The replay controller ignores acks and
+       NAKs and moves no pointer while the walk runs, link control keeps
+       data and normal control flits back until it ends, and the receive
+       check accepts only the all-ones ACK meanwhile.
+     - ``flush_ack_range``, unit-rxchk
+   * - 26
+     - An INIT with a new peer tag arrives in ACTIVE while the flush walk
+       runs. The collision table said the bridge is then in INIT.
+     - high
+     - The RTL handles it as any INIT in ACTIVE, with a new flush and a
+       new own tag, and the collision table now says so.
+     - No test (Known issues in the README)
+   * - 27
+     - Several credit totals become due within a few cycles. A flit
+       carries one chosen total beside the rotating entry, so the later
+       totals leave after COAL_BOUND plus more than 12 cycles.
+     - medium
+     - Per-class waits, and control flits back to back while a due total
+       is left out. Four totals released two cycles apart now meet the
+       bound, but four released one cycle apart, or eight, still miss it.
+     - ``coal_due`` (Known issues in the README)
+   * - 28
+     - Control flits back to back under a stream of changing totals hold
+       off a requested retrain, whose stop waits for an idle packer.
+     - medium
+     - None needed. A wanted stop drops the transmit enable at once, and
+       no normal control flit commits without it (read in the RTL).
+     - No test of this load
+   * - 29
+     - A flush left RETRAINS and REWINDS as they were in the documents,
+       so the first link fall of a new session could fail the link.
+     - medium
+     - The RTL clears both on a flush, and the specification now says so.
+     - Read in the RTL, no test
+   * - 30
+     - A NAK flit judged just after the bridge leaves ACTIVE, or a NAK
+       flag carried over a retrain, makes a rewind after link-up, so with
+       REPLAY_THRESH 0 the link asks for a retrain again at once.
+     - low
+     - None (Known issues in the README).
+     - No test
+   * - 31
+     - With the other classes' MIN settings filling the pool, a lossless
+       beat without credit waits for a grant that never passes, and every
+       later beat waits behind it.
+     - low
+     - The specification now states that the ingress stays blocked until
+       MIN is lowered or the bridge is reset.
+     - No test
+   * - 32
+     - The bridge enters FAILED while a flush runs, and the one REINIT
+       that software writes is ignored.
+     - low
+     - The FAILED section now says that a write during a flush is
+       ignored and must be repeated after it.
+     - ``reinit_in_flush`` (REINIT ignored during a flush)
+   * - 33
+     - The documents disagreed on the credit rotation's step, on what
+       clears the control flit request, on what restarts REWINDS, and on
+       when a credit starts to count against CREDIT_CAP.
+     - low
+     - The interface specification and architecture now agree with the
+       RTL on each.
+     - ``coal_due``, ``credit_first_edge``, ``rewinds_retrain``

@@ -190,14 +190,18 @@ credits (issued and not yet used by a beat) are below CREDIT_CAP and a
 grant of one cell passes the admission rule below. Qualifying classes are
 served round robin. Classes 6 and 7 get no credits. A credit is
 outstanding from the edge at which ``die_credit_valid`` is sampled with it,
-so a beat that transfers at that edge uses it.
+so a beat that transfers at that edge uses it. For the CREDIT_CAP test
+alone, a credit counts from its grant, one cycle before the die samples
+it.
 
 A lossless beat that arrives with no outstanding credit for its class is
 accepted while a one-cell grant for it would keep the committed total at
 or below 2,048 (or, for a class below its MIN, the sum of usage at or
 below 2,048), and it counts CREDIT_ERR and sets IRQ_STATUS.CREDIT_ERR.
 The alpha test does not apply to it. Otherwise it waits until such a
-grant passes. A free cell that backs another class's credits or reserved
+grant passes. When the MIN settings of the other classes fill the pool, no
+such grant can pass, and the ingress stays blocked until MIN is lowered or
+the bridge is reset. A free cell that backs another class's credits or reserved
 minimum is therefore never taken by a beat without credit, so a credited
 beat always finds its cell, although it can wait behind such a beat.
 
@@ -648,12 +652,13 @@ Credit-field rotation
 ~~~~~~~~~~~~~~~~~~~~~
 
 Entry 0 walks classes 0, 1, ... 7 in strict round robin, one step per
-data or normal control flit committed, including one that a link fall
-then drops, starting at class 0 after reset and after every flush. Entry 1
-carries, among the classes other than entry 0's, the class whose total
-changed longest ago without being sent in either entry, and when none is
-pending, the class after entry 0's in the round robin.
-The two entries therefore never name one class, and every total goes out
+data or normal control flit whose first beat is sent, including one that a
+link fall then cuts short, starting at class 0 after reset and after every
+flush. A flit that a link fall drops before its first beat takes no
+step. Entry 1 carries, among the classes other than entry 0's, the class
+whose total changed longest ago without being sent in either entry, and
+when none is pending, the class after entry 0's in the round robin. The
+two entries therefore never name one class, and every total goes out
 at least once in every eight normal flits.
 
 Coalescing and refresh
@@ -714,8 +719,9 @@ timer restarts (a timer rewind, counted in REWIND and TIMER_REPLAY). A NAK
 and a timer expiry in one cycle make one rewind, to the NAK's ack + 1,
 counted as a NAK rewind.
 
-Rewinds since the last ack progress are counted (STATUS.REWINDS). When
-that count exceeds REPLAY_THRESH, the bridge requests a retrain.
+Rewinds are counted in STATUS.REWINDS, which restarts at zero on ack
+progress, on entry to RETRAIN and on a flush. When that count exceeds
+REPLAY_THRESH, the bridge requests a retrain.
 
 Duplicates
 ~~~~~~~~~~
@@ -875,7 +881,8 @@ A NAK flag requested before the fall and not yet sent leaves with the first
 flit after link-up. Lossless cells are neither lost nor repeated at
 egress.
 
-RETRAINS is cleared by ack progress. When a retrain would take it above
+RETRAINS is cleared by ack progress, by a flush and while no data flit is
+unacked. When a retrain would take it above
 RETRAIN_LIMIT, the bridge enters FAILED from ACTIVE instead of retraining,
 so it raises no ``phy_retrain_req`` and the RETRAIN counter is not
 incremented. The bridge also enters FAILED at edge F + RETRAIN_TIMEOUT + 1,
@@ -889,7 +896,9 @@ FAILED
 
 A failed bridge sends nothing and uses no received flit. Its ingress goes
 on admitting cells until its store fills. A write of CTRL.REINIT flushes
-and enters INIT when ``phy_link_up`` is high, or DOWN when it is low.
+and enters INIT when ``phy_link_up`` is high, or DOWN when it is low. As in
+every state, the write is ignored while STATUS.FLUSH is high, so software
+that finds FAILED during a flush writes REINIT again after the flush.
 
 Reset
 -----
@@ -996,9 +1005,8 @@ Global registers
      - RO
      - STATE is 0 DOWN, 1 INIT, 2 ACTIVE, 3 RETRAIN, 4 FAILED. LINK_UP and
        RETRAIN_REQ mirror ``phy_link_up`` and ``phy_retrain_req``. FLUSH is
-       high while a flush runs. REWINDS counts rewinds since the last ack
-       progress and RETRAINS the retrains since the last ack progress;
-       both stop at 255.
+       high while a flush runs. REWINDS counts rewinds (Replay timer) and
+       RETRAINS retrains (Retrain), and both stop at 255.
    * - 0x008
      - IRQ_STATUS
      - 0 FAILED, 1 LINK_DOWN, 2 PEER_INIT, 3 CREDIT_ERR, 4 LOST
@@ -1302,9 +1310,11 @@ order.
        replay pointer moves to ``oldest``, and after link-up the replay runs
        from there.
    * - INIT during a flush
-     - The bridge is already in INIT. It records the peer tag and answers
-       with INIT_ACK. The flush is not restarted, and the own tag does
-       not change.
+     - In INIT the bridge records the peer tag and answers with INIT_ACK.
+       The flush is not restarted, and the own tag does not change. The
+       handshake can reach ACTIVE while the transmit flush walk still runs
+       (STATUS.FLUSH high), and an INIT with a new peer tag received then is
+       handled as in ACTIVE: a new flush and a new own tag.
    * - Software re-init during a flush
      - Ignored.
    * - Software re-init and retrain request

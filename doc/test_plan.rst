@@ -769,11 +769,11 @@ the end, and fails when it does not reach the points listed for it.
 Status
 ------
 
-On the release RTL, ``make test`` ran the unit tests of both blocks and the
-33 top-level tests of the bridge, with ``random`` on seeds 1 to 8
-(``SEEDS_random`` in the Makefile) and every other test on seed 1. All
-runs passed. The figures below come from that run, and ``make top-NAME``
-with the target named gives the same.
+On the RTL in this tree, ``make test`` ran the unit tests of the bridge and
+the flit link and the 40 top-level tests of the bridge, with ``random`` on
+seeds 1 to 8 (``SEEDS_random`` in the Makefile) and every other test on
+seed 1. Every bridge run passed. The figures below come from the runs of
+``make top-NAME`` with the target named.
 
 .. list-table::
    :header-rows: 1
@@ -805,30 +805,27 @@ with the target named gives the same.
      - ``top-latency``
    * - Goodput at 1 flit error in 100, of the error-free figure
      - 75%
-     - 84.2%
+     - 83.3%
      - ``top-errors``
    * - First replayed flit after link-up, worst of the 60 retrains (A, B)
      - 8 cycles
-     - 15, 17 cycles (missed)
+     - 8, 8 cycles (at 1 cycle of training)
      - ``top-retrain``
 
-The retrain sweep of ``retrain`` was added after that run, and on the
-release RTL it fails. With 1 to 9 cycles of training, the bridge that did
-not ask sends its first replayed flit up to 17 cycles after link-up (15 at
-A, 17 at B, both with 1 cycle of training). With 1 cycle of training and a
-request written on both sides in the same cycle, one bridge took 9 cycles.
-Every retrain of 16 cycles or more meets the limit, with at most 6 cycles.
-The single retrain of 2,000 cycles that the test made before the sweep
-measured 3 cycles at both bridges.
+The seven tests ``rewinds_retrain``, ``credit_first_edge``,
+``link_down_irq``, ``init_in_active``, ``flush_ack_range``,
+``reinit_in_flush`` and ``coal_due`` each fail on the RTL before the fix
+of the fault they cover, and pass on the RTL in this tree. ``coal_due``
+passes with one cycle to spare at COAL_BOUND 48. Runs outside the suite,
+with four classes released one cycle apart, and with eight, missed the
+coalescing bound (Known issues in the README).
 
 The latency test waits a random 200 to 349 cycles before each of its
-sixteen cells, so its worst case depends on the seed and the stimulus. The
-task-based bench that this one replaced measured 11 cycles from ingress to
-PHY at seed 1.
+sixteen cells, so its worst case depends on the seed and the stimulus.
 
-Every top-level test ran in Verilator in the release's ``make coverage``,
-which passed (``doc/coverage.rst``). ``make gls-reset`` and ``make
-gls-test`` (``smoke``) passed on the synthesized netlist.
+Every top-level test ran in Verilator in ``make coverage``
+(``doc/coverage.rst``). ``make gls-reset`` and ``make gls-test``
+(``smoke``) ran on the synthesized netlist, as the synthesis guide says.
 
 Limits of the testbench
 -----------------------
