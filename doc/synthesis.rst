@@ -354,17 +354,17 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 15
+     - 14
    * - Worst path slack before buffering
-     - -123.0
+     - -89.2
    * - Total negative slack before buffering
-     - -492.9
+     - -448.0
    * - Cells
-     - 147,186
+     - 147,548
    * - Registers
-     - 26,266
+     - 26,267
    * - Cell area
-     - 89,295.0
+     - 89,321.0
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
@@ -378,16 +378,15 @@ Before buffering, only the admission unit has paths that miss the clock:
 
    * - Slack
      - Path
-   * - -123.0
-     - Within the list lengths of the transmit cell queue
-       (``u_adm.u_queue.list_len``), 32 cells deep
-   * - -77.6
+   * - -89.2
      - From the registered frees to the free pool of the admission
-       accounting (``u_adm.u_acct.free_pool``), 41 cells deep
+       accounting (``u_adm.u_acct.free_pool``), 37 cells deep
+   * - -73.8
+     - Within the list lengths of the transmit cell queue
+       (``u_adm.u_queue.list_len``), 42 cells deep
 
-On the layout estimate the worst path runs from the accounting's
-best-effort limit (``u_adm.u_acct.be_max_less``) to a bank's next-free
-candidate in the cell store (``u_adm.u_store``). The margin of 15 ps on
+On the layout estimate the worst path runs from a cache count of the
+transmit cell queue (``u_adm.u_queue.cache_count``) to its list lengths. The margin of 14 ps on
 the estimate misses the aim of 125 ps (5% of the period). The figures move
 by tens of ps between runs on nearly the same RTL, because synthesis
 restructures the design differently each time.
@@ -412,10 +411,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 20
      - PASS
    * - pack
-     - 327
-     - 374.6
-     - 24,192
-     - 3,657.4
+     - 320
+     - 112.4
+     - 24,271
+     - 3,645.4
      - 0
      - PASS
    * - rpl
@@ -433,10 +432,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 0
      - PASS
    * - coal
-     - 75
-     - -97.0
-     - 3,816
-     - 578.0
+     - 126
+     - -29.6
+     - 3,831
+     - 579.7
      - 0
      - PASS
    * - rxbuf
@@ -464,10 +463,10 @@ is at +42.8 ps.
 
 Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
 each of the seven units, on the RTL in this tree and with the constraints
-and settings in ``syn/``. ``pack`` and ``rxbuf`` were laid out before the
-last changes to the other units, which left their RTL and the shared files
-as they are. Cells are the standard cells after layout, buffers and tap
-cells included.
+and settings in ``syn/`` (``pack`` and ``coal`` with ``SYN_THREADS=3``).
+``rxbuf`` was laid out before the last changes to the other units, which
+left its RTL and the shared files as they are. Cells are the standard
+cells after layout, buffers and tap cells included.
 
 .. list-table::
    :header-rows: 1
@@ -485,10 +484,10 @@ cells included.
      - 212,824.0
      - 25%
    * - pack
-     - 30,769
-     - 4,127.7
+     - 33,808
+     - 4,364.7
      - 0
-     - 9,924.3
+     - 9,893.1
      - 40%
    * - rpl
      - 3,900
@@ -503,10 +502,10 @@ cells included.
      - 7,479.5
      - 40%
    * - coal
-     - 4,871
-     - 644.9
+     - 4,885
+     - 649.8
      - 0
-     - 1,765.2
+     - 1,769.9
      - 40%
    * - rxbuf
      - 75,737
@@ -551,14 +550,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 232.8
      - 105.5
    * - pack
-     - 706.0
-     - 1,371.0
-     - 30.3
-     - 19.8
-     - 1,558.3
-     - 1,779.4
-     - 93.0
-     - 44.3
+     - 785.5
+     - 1,412.4
+     - 52.2
+     - 20.1
+     - 1,279.9
+     - 1,647.0
+     - 125.5
+     - 56.5
    * - rpl
      - 349.5
      - 1,169.7
@@ -578,14 +577,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 72.3
      - 44.6
    * - coal
-     - 686.3
-     - 1,347.7
-     - 53.7
-     - 26.5
-     - 1,756.6
-     - 1,861.5
-     - 73.0
-     - 45.9
+     - 729.6
+     - 1,363.9
+     - 53.8
+     - 26.3
+     - 1,826.6
+     - 1,900.3
+     - 56.6
+     - 42.4
    * - rxbuf
      - 862.0
      - 1,460.4
@@ -626,11 +625,11 @@ fast corner, and the proof:
      - 12 min
      - PASS
    * - pack
-     - 33,450 of 33,450
+     - 36,578 of 36,578
      - 0
-     - 146.5
+     - 160.9
      - Equal
-     - 6 min
+     - 4 min
      - PASS
    * - rpl
      - 2,370 of 2,370
@@ -647,11 +646,11 @@ fast corner, and the proof:
      - 3 min
      - PASS
    * - coal
-     - 4,889 of 4,889
+     - 4,903 of 4,903
      - 0
-     - 105.4
+     - 105.8
      - Equal
-     - 1 min
+     - 2 min
      - PASS
    * - rxbuf
      - 73,102 of 73,102
