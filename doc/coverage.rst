@@ -133,7 +133,7 @@ entry a reason that a reviewer can check against the source.
      - 13 to 24
      - The constant function ``levels_for``, as above
    * - ``rtl/lnk/pal_lnk.v``
-     - 310
+     - 317
      - The ``default:`` arm of the link state case. The state register
        only takes the five named codes, so the arm for the three unused
        codes cannot be reached
@@ -141,12 +141,11 @@ entry a reason that a reviewer can check against the source.
 Latest figures
 --------------
 
-The figures below were measured with ``make coverage`` on the tree of
-commit ``e18a6e2``. That run built the 15 unit testbenches in ``UNITS``
-(``lnk`` with seeds 1, 2 and 3, the others with seed 1) and ran the 30
-top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 4, the others
-with seed 1). All 50 runs passed, and the run took 30 minutes on a shared
-machine with 8 cores under a load of 20 to 40.
+The figures below were measured with ``make coverage`` on the RTL in this
+tree, in a clean clone. That run built the 15 unit testbenches in
+``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others with seed 1) and ran
+the 40 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 8, the
+others with seed 1). All 64 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -156,14 +155,14 @@ machine with 8 cores under a load of 20 to 40.
      - Lines of the line points
      - Branches of the branch points
    * - ``rtl/adm/pal_adm.v``
-     - 37/39
-     - 68/70
+     - 42/44
+     - 78/80
    * - ``rtl/adm/pal_adm_acct.v``
-     - 82/82
-     - 245/250
+     - 47/47
+     - 321/326
    * - ``rtl/coal/pal_coal.v``
-     - 35/36
-     - 153/158
+     - 46/47
+     - 171/178
    * - ``rtl/common/pal_ram_1r1w.v``
      - 13/13
      - 76/92
@@ -171,37 +170,32 @@ machine with 8 cores under a load of 20 to 40.
      - 5/5
      - 18/28
    * - ``rtl/lnk/pal_lnk.v``
-     - 48/48
-     - 288/302
+     - 51/51
+     - 292/306
    * - ``rtl/rpl/pal_rpl.v``
-     - 13/13
-     - 237/238
+     - 15/15
+     - 225/226
    * - ``rtl/rxbuf/pal_rxbuf_egress.v``
-     - 83/83
-     - 108/114
+     - 75/85
+     - 106/118
    * - ``rtl/store/pal_cell_queue.v``
      - 39/39
      - 122/125
-   * - The other 14 files with points
-     - 528/528
-     - 1,236/1,236
+   * - The other 13 files with points
+     - 530/530
+     - 1,260/1,260
    * - Total
-     - 883/886 (99.7%)
-     - 2,551/2,613 (97.6%)
+     - 863/876 (98.5%)
+     - 2,669/2,739 (97.4%)
 
 Both totals are above the 90% gate. The branch figure of the two RAM
 wrappers is low because each parameter set counts on its own, and the row
 and lane selection arms of a parameter set that maps to a single row are
 never taken. The points never reached are marked ``%00`` in
-``build/cov/all/annotated`` after a run. Among them are a best-effort beat
-meeting a store that is not ready and a packet cut at its first beat
-(``pal_adm.v``), a best-effort packet limit of zero or above the pool size
-(``pal_adm_acct.v``), two classes becoming pending in one cycle, the
-saturation of the coalescing and refresh timers and a credit headroom
-below zero (``pal_coal.v``), a software re-init or peer INIT while the PHY
-link is down (``pal_lnk.v``), a window register above 96 (``pal_rpl.v``)
-and a head-cache refill for a class below its low mark
-(``pal_cell_queue.v``).
+``build/cov/all/annotated`` after a run. The largest group is the request
+back-up of the egress (``pal_rxbuf_egress.v``), a register that holds a
+store read request the store did not take in its cycle, which no run
+filled.
 
 Every cover point that the test plan requires was hit.
 
@@ -260,20 +254,21 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
        multiply ``gf_mul`` in the same file runs in the encoder tail and
        the decoder and is counted.
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
-     - 348
+     - 374
      - The ``default:`` arm of the link state case. The state register
        only takes the five named codes, so the arm for the three unused
        codes cannot be reached
 
-The figures below were measured with ``make flink-coverage`` on the tree
-of the release, in a clean clone run through ``.ci/run`` on a machine with
-8 cores. It built the 9 unit testbenches and the top-level testbench and
-made 67 runs, all of which passed. Under Verilator the top-level tests that
-randomize the most take longest (``goodput``, ``correctable`` and
-``uncorrectable``, up to about 3 minutes each). Two tests once failed only
-under Verilator, because it draws the frame's ``dist`` before the inline
-constraints of ``bad_frame`` and then reports the draw as failed, so the
-frame mix is turned off in ``bad_frame``.
+The figures below were measured with ``make flink-coverage`` on the RTL in
+this tree, in a clean clone. It built the 9 unit testbenches and the
+top-level testbench and made 69 runs, all of which passed. The coverage
+runs take seed 1 alone of ``uncorrectable``, a test listed in
+``KNOWN_FAIL``. Under Verilator the top-level tests that randomize the
+most take longest (``goodput``, ``correctable`` and ``uncorrectable``, up
+to about 3 minutes each). Two tests once failed only under Verilator,
+because it draws the frame's ``dist`` before the inline constraints of
+``bad_frame`` and then reports the draw as failed, so the frame mix is
+turned off in ``bad_frame``.
 
 .. list-table::
    :header-rows: 1
@@ -283,21 +278,24 @@ frame mix is turned off in ``bad_frame``.
      - Lines of the line points
      - Branches of the branch points
    * - ``rtl/flink/enc/pal_fl_enc.v``
-     - 43/43
-     - 168/174
+     - 42/42
+     - 222/228
+   * - ``rtl/flink/include/pal_fl_gf.vh``
+     - 8/8
+     - 18/24
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
-     - 52/53
-     - 221/234
+     - 53/53
+     - 247/262
    * - ``rtl/flink/rpl/pal_fl_rpl.v``
-     - 78/78
-     - 336/372
-   * - The other files with points
-     - 343/343
-     - 1,174/1,174
+     - 74/74
+     - 322/357
+   * - The other 13 files with points
+     - 324/324
+     - 1,156/1,156
    * - Total of ``rtl/flink/``
-     - 516/517 (99.8%)
-     - 1,899/1,954 (97.2%)
+     - 501/501 (100.0%)
+     - 1,965/2,027 (96.9%)
 
-Both totals are above the 90% gate. The line never run is the saturation
-of the retrain count in ``pal_fl_lnk.v``, and the branch of a link loss
-in ACTIVE with the retrain count over its limit is never taken either.
+Both totals are above the 90% gate.
+
+Every cover point that the flit link test plan requires was hit.
