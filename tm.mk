@@ -152,13 +152,7 @@ ifneq ($(TM_TEST_RUNS),)
 TM_TEST_RESULTS = $(addprefix $(BUILD)/tmtest/,$(addsuffix .result,$(TM_TEST_RUNS)))
 
 tm-test: $(TM_TEST_RESULTS)
-	@pass=$$(cat $(TM_TEST_RESULTS) | grep -c '^PASS' || true); \
-	known=$$(cat $(TM_TEST_RESULTS) | grep -c '^KNOWN' || true); \
-	fail=$$(( $(words $(TM_TEST_RUNS)) - pass - known )); \
-	grep -h '^FAIL' $(TM_TEST_RESULTS) || true; \
-	grep -h '^KNOWN' $(TM_TEST_RESULTS) || true; \
-	echo "tm-test: $$pass passed, $$fail failed, $$known failed as known issues"; \
-	test $$fail -eq 0
+	@$(call test_count,tm-test,$(TM_TEST_RUNS),$(TM_TEST_RESULTS))
 endif
 
 # One run: kind-name-seed, its log beside its one-line result; every make
@@ -173,7 +167,7 @@ $(BUILD)/tmtest/%.result: FORCE
 	elif $(TIME_JOB) $(call sim_run,$$list,tb,$$seed) $$plus $(sim_flags_$(word 2,$(subst -, ,$*))) > $(BUILD)/tmtest/$*.log 2>&1; then \
 	  echo "PASS $$kind $$name seed $$seed" > $@; \
 	elif grep -q 'checks failed' $(BUILD)/tmtest/$*.log \
-	  && $(call known_only,$(word 1,$(subst -, ,$*))-$(word 2,$(subst -, ,$*)),$(BUILD)/tmtest/$*.log); then \
+	  && $(call known_only,$(call run_test,$*),$(BUILD)/tmtest/$*.log); then \
 	  echo "KNOWN FAIL $$kind $$name seed $$seed, a listed known issue (see $(BUILD)/tmtest/$*.log)" > $@; \
 	else echo "FAIL $$kind $$name seed $$seed (see $(BUILD)/tmtest/$*.log)" > $@; fi; \
 	cat $@
