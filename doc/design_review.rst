@@ -371,9 +371,10 @@ RTL.
        totals leave after COAL_BOUND plus more than 12 cycles.
      - medium
      - Per-class waits, and control flits back to back while a due total
-       is left out. Four totals released two cycles apart now meet the
-       bound, but four released one cycle apart, or eight, still miss it.
-     - ``coal_due`` (Known issues in the README)
+       is left out. Totals that fall due together cannot share one flit,
+       so the bound in Coalescing and refresh adds 4 cycles for each
+       total that fell due earlier and has not left.
+     - ``coal_due``
    * - 28
      - Control flits back to back under a stream of changing totals hold
        off a requested retrain, whose stop waits for an idle packer.

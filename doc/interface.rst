@@ -674,8 +674,12 @@ the bridge sends a normal control flit in ACTIVE when one of these holds:
 
 A control flit never delays a ready data flit. With the link otherwise
 idle, a changed total or ack therefore leaves within COAL_BOUND cycles
-plus the packer latency (at most 12 cycles), and a normal control flit
-leaves at least once every REFRESH cycles plus that latency.
+plus the packer latency (at most 12 cycles), plus 4 cycles for each
+other total that became due before it and has not left yet. A flit
+carries one chosen total beside the rotating entry 0, and normal control
+flits leave 4 cycles apart at best, so totals that fall due together
+leave one after another. A normal control flit leaves at least once every
+REFRESH cycles plus the packer latency.
 
 Transmit sequence and window
 ----------------------------

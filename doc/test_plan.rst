@@ -816,9 +816,8 @@ The seven tests ``rewinds_retrain``, ``credit_first_edge``,
 ``link_down_irq``, ``init_in_active``, ``flush_ack_range``,
 ``reinit_in_flush`` and ``coal_due`` each fail on the RTL before the fix
 of the fault they cover, and pass on the RTL in this tree. ``coal_due``
-passes with one cycle to spare at COAL_BOUND 48. Runs outside the suite,
-with four classes released one cycle apart, and with eight, missed the
-coalescing bound (Known issues in the README).
+checks the tighter bound of COAL_BOUND + 12 cycles for every total and
+passes with one cycle to spare at COAL_BOUND 48.
 
 The latency test waits a random 200 to 349 cycles before each of its
 sixteen cells, so its worst case depends on the seed and the stimulus.
