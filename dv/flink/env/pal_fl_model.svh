@@ -372,6 +372,10 @@ class fl_model;
       );
     m.reset_seq();
     m.flush_cycle = t;
+    m.old_tag = m.tag;
+    m.old_peer = m.peer;
+    m.old_peer_valid = m.peer_valid;
+    m.maybe_peer = -1;
     m.retrains = 0;
     m.need_init_ack = 1;
     // A new peer session keeps the block ACTIVE with a renewed tag; a
@@ -385,9 +389,10 @@ class fl_model;
         m.state = LK_INIT;
         m.tag   = m.tag + 1;
       end else m.state = LK_DOWN;
-      m.peer_valid = 0;
+      m.peer_valid = m.keep_peer && m.state == LK_INIT;
       m.fresh = 0;
     end
+    m.keep_peer = 0;
   endfunction
 
   // Receive side and delivery, in pal_fl_model_rx.svh

@@ -70,7 +70,12 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
     cov.hit(CP_HDR_ERR);
     return;
   end
-  if (t == m.flush_cycle) return;
+  // The specification does not say whether an INIT or INIT_ACK that passes
+  // in the flush cycle of a re-init is used, so its tag may be recorded
+  if (t == m.flush_cycle) begin
+    if (h.ftype >= PAL_FL_TYPE_INIT && m.state == LK_INIT) m.maybe_peer = h.tag;
+    return;
+  end
   if (trace)
     $display(
         "[%0d] model: %s passes type %0d seq %0d ack %0d nak %0d/%0d+%0d state %0d",
@@ -207,7 +212,10 @@ function void fl_model::init_rx(int s, hdr_t h, longint t);
     end else if (m.state == LK_ACTIVE) begin
       if (m.peer_valid && m.peer == h.tag && t < m.repeat_until) cov.hit(CP_INIT_REPEATED);
       else begin
-        schedule_flush(s, t, 1);
+        // A re-init written in the same cycle makes the only flush, and the
+        // block enters INIT knowing this peer tag
+        if (reinit_pending(s, t)) m.keep_peer = 1;
+        else schedule_flush(s, t, 1);
         m.peer = h.tag;
         m.peer_valid = 1;
       end

@@ -84,11 +84,23 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
         h.nak_cnt
     );
   if (h.ftype == PAL_FL_TYPE_INIT || h.ftype == PAL_FL_TYPE_INIT_ACK) begin
+    // An INIT_ACK bound before a flush leaves whole with the tags from before it
+    if (start <= m.flush_cycle + 2 && h.tag != m.tag && h.tag == m.old_tag) begin
+      if (h.ftype == PAL_FL_TYPE_INIT_ACK && (!m.old_peer_valid || h.echo != m.old_peer))
+        fail(s, $sformatf("INIT_ACK bound before the flush echoes %0d, the peer tag then %0d",
+                          h.echo, m.old_peer));
+      return;
+    end
     if (m.state != LK_INIT && m.state != LK_ACTIVE)
       fail(s, $sformatf("INIT or INIT_ACK sent in link state %0d", m.state));
     if (h.tag != m.tag) fail(s, $sformatf("tag %0d sent, model tag %0d", h.tag, m.tag));
-    if (h.ftype == PAL_FL_TYPE_INIT_ACK && (!m.peer_valid || h.echo != m.peer))
-      fail(s, $sformatf("INIT_ACK echoes %0d, recorded peer tag %0d", h.echo, m.peer));
+    if (h.ftype == PAL_FL_TYPE_INIT_ACK && (!m.peer_valid || h.echo != m.peer)) begin
+      if (m.maybe_peer >= 0 && h.echo == 10'(m.maybe_peer)) begin
+        m.peer = h.echo;
+        m.peer_valid = 1;
+        m.maybe_peer = -1;
+      end else fail(s, $sformatf("INIT_ACK echoes %0d, recorded peer tag %0d", h.echo, m.peer));
+    end
     m.need_init_ack = 0;
     return;
   end

@@ -38,6 +38,12 @@ typedef struct {
   bit [511:0] data;
 } beat_t;
 
+// A whole flit seen at a transmit port, by the cycle of its first beat
+typedef struct {
+  longint start;
+  hdr_t hdr;
+} sent_t;
+
 class fl_phy;
   localparam int CHAN_DELAY = 48;
 
@@ -100,6 +106,9 @@ class fl_phy;
   hdr_t rx_hdr[2];
   longint rx_hdr_cycle[2];
   longint nak_flits[2];
+
+  // Every whole flit sent at each port, for tests that look back
+  sent_t sent[2][$];
 
   function new(virtual pal_fl_if va, virtual pal_fl_if vb, fl_model model, fl_cov cov, fl_cfg cfg);
     vif[0] = va;
@@ -366,6 +375,7 @@ class fl_phy;
         tx_hdr[d] = flit_hdr(tx_flit[d]);
         tx_hdr_cycle[d] = now;
         tx_hdr_start[d] = tx_start[d];
+        sent[d].push_back('{tx_start[d], tx_hdr[d]});
         model.post_tx(d, tx_flit[d], tx_start[d]);
         f = damage(d, tx_flit[d], drop, cut);
         n = chan[d].size();
