@@ -147,7 +147,8 @@ From these the model checks:
 * every ack sent lies between the last ack sent and E - 1, every selective
   NAK names numbers above the ack and below H, and every control flit
   carries ``next``;
-* INIT and INIT_ACK carry the model's tags, and a new session starts with
+* INIT and INIT_ACK carry the model's tags (an INIT_ACK bound before a
+  flush carries the tags from before it), and a new session starts with
   INIT or INIT_ACK ahead of its first data or control flit;
 * every delivered flit is the held flit at D and D stays below E, so each
   flit is delivered once and in order, and no flit that failed a check is
@@ -358,6 +359,34 @@ Tests
        bypasses and deliveries from the buffer; exact delivery and
        ``m_axis`` beat order. The phases are drawn at random, not forced,
        and the ports do not show which phases were reached.
+   * - ``fall_nak_ack``
+     - Both directions at full load. A block loses one flit of its peer,
+       and while its E steps over the flits that the replay releases, the
+       first and third new flits after that replay are made uncorrectable,
+       so it queues a selective NAK for each, eight cycles apart, with a
+       new ack at every boundary. The link then falls for 1, 2 or 3 cycles,
+       first sampled low 5 to 12 cycles after the first beat of the flit
+       carrying the first NAK, 24 falls in all, on A and on B. A fall 6 or
+       7 cycles after it mutes the flit that carries the second NAK, and
+       SNAK_SENT must count that flit. This holds only when the block sent
+       a flit every four cycles around the first NAK and the flits after
+       the two holes left the peer eight cycles apart, and otherwise either
+       count is accepted. In every other fall SNAK_SENT grows by the NAKs
+       seen on the wire. No flit may start from the cycle after the fall
+       to two cycles after link-up, and no NAK of either hole may leave
+       after link-up. When E had moved past the last ack sent before the
+       fall, the first flit after link-up must carry a newer ack. REPLAYED
+       must grow as the model gives, without its slack for a fall.
+   * - ``reinit_peer_init``
+     - Both directions at 60% load. A writes CTRL.REINIT, and B's own
+       CTRL.REINIT is placed so that its access phase ends from 2 cycles
+       before to 2 cycles after the edge at which A's first INIT passes at
+       B, in 12 trials with the exact edge four times. Up to that edge B
+       must take exactly one new tag. At the exact edge its first INIT or
+       INIT_ACK must be INIT_ACK with its new tag, A's tag and the active
+       bit clear, within 8 cycles, and two cycles early its INIT_ACK must
+       leave within 12 cycles of the pass. After each trial both blocks
+       must be ACTIVE with the tags the model gives.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss, software re-inits, resets of
@@ -544,6 +573,12 @@ pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
 the RTL before the link-up NAK drop and the early ack check, in 12 of the 16
 trials and in 4 of the 8 trials.
 
+On the RTL in this tree, ``fall_nak_ack`` and ``reinit_peer_init`` pass
+on seeds 1 to 3 under the simulator. In ``fall_nak_ack`` six falls mute
+the flit that carries the second NAK, and SNAK_SENT counts each of them.
+In ``reinit_peer_init`` B uses A's INIT in every trial in which it passes
+in the flush cycle.
+
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each. On the RTL in this tree seed 7 misses the
 target, so the test is listed in ``KNOWN_FAIL`` in ``flink.mk``, which
@@ -629,6 +664,9 @@ These cases are not failures, and the model accepts both readings:
 * Whether a first beat taken in the flush cycle of a new peer session
   belongs to the old session (and counts in TX_LOST) or the new one is not
   stated. The model takes it as the new session's first flit.
+* Whether an INIT or INIT_ACK that passes in the flush cycle of a
+  CTRL.REINIT is used, or dropped as any flit that passes in the flush
+  cycle, is not stated. The block uses it, and the model accepts both.
 
 Cover points
 ------------

@@ -13,6 +13,7 @@ package pal_fl_tests_pkg;
   `include "pal_fl_review_tests.svh"
   `include "pal_fl_model_tests.svh"
   `include "pal_fl_linkup_tests.svh"
+  `include "pal_fl_fall_tests.svh"
 
   function automatic fl_test fl_make_test(string name, fl_env env);
     case (name)
@@ -139,6 +140,14 @@ package pal_fl_tests_pkg;
       end
       "retrain_ack_progress": begin
         fl_test_retrain_ack_progress t = new(env, name);
+        return t;
+      end
+      "fall_nak_ack": begin
+        fl_test_fall_nak_ack t = new(env, name);
+        return t;
+      end
+      "reinit_peer_init": begin
+        fl_test_reinit_peer_init t = new(env, name);
         return t;
       end
       "random": begin

@@ -1,0 +1,355 @@
+// Link falls at a bound flit, and a re-init that meets a peer INIT
+
+// A NAK and an ack change bound into a flit that a link fall mutes
+class fl_test_fall_nak_ack extends fl_test_linkup;
+  localparam int EPISODES = 24;
+  localparam int WATCH = 300;
+  int muted_naks;
+  int pending_acks;
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  virtual function void configure();
+    env.cfg.set_defaults();
+  endfunction
+
+  // Index of the first flit of port s that starts at or after cycle c
+  function int first_from(int s, longint c);
+    for (int i = env.phy.sent[s].size() - 1; i >= 0; i--)
+    if (env.phy.sent[s][i].start < c) return i + 1;
+    return 0;
+  endfunction
+
+  // Whether port s started a data or control flit in cycle c
+  function bit sent_at(int s, longint c);
+    for (int i = 0; i < env.phy.sent[s].size(); i++)
+    if (env.phy.sent[s][i].start == c && env.phy.sent[s][i].hdr.ftype <= PAL_FL_TYPE_CTRL) return 1;
+    return 0;
+  endfunction
+
+  // First cycle in which port s started data flit seq, at or after cycle c
+  function longint data_start(int s, int seq, longint c);
+    for (int i = first_from(s, c); i < env.phy.sent[s].size(); i++)
+    if (env.phy.sent[s][i].hdr.ftype == PAL_FL_TYPE_DATA && env.phy.sent[s][i].hdr.seq == 10'(seq))
+      return env.phy.sent[s][i].start;
+    return -1;
+  endfunction
+
+  // Block x holds a hole at m and another at m + 2, both NAKed, while its E
+  // steps over the flits that a replay released. The link falls k cycles
+  // after the first beat of the flit carrying the NAK of m, for length
+  // cycles. The flit bound six cycles after that one carries the NAK of m + 2.
+  task episode(int x, int k, int length);
+    int y;
+    int n;
+    int m;
+    int index;
+    string label;
+    fl_pick first;
+    fl_pick holes[2];
+    longint start;
+    longint fall;
+    longint up_before;
+    longint up;
+    longint e_fall;
+    longint last_ack;
+    longint first_ack;
+    longint nak_late;
+    bit certain;
+    bit muted;
+    bit ack_pending;
+    bit [31:0] base[2][PAL_FL_COUNTERS];
+    longint model_base[2][PAL_FL_COUNTERS];
+    y = 1 - x;
+    label = $sformatf("%s, fall %0d cycles after the NAK flit, %0d low", env.model.names[x], k, length);
+
+    // Read the counters at the quiet start
+    for (int s = 0; s < 2; s++) begin
+      env.sb.read_counters(s);
+      base[s] = env.sb.last_counters[s];
+      model_base[s] = env.model.side[s].cnt;
+    end
+    env.load(1);
+    env.cycles(200);
+
+    // Lose one flit of y, so that x holds the flits behind it until the replay
+    n = seq_ahead(y, 4);
+    first = new(MATCH_SEQ, n, 1, ERR_UNCORR);
+    env.phy.add_pick(y, first);
+    wait_picked(first, 400);
+
+    // Lose the first and third new flits after the replay
+    index = env.phy.sent[y].size();
+    m = -1;
+    for (int c = 0; c < 600 && m < 0; c++) begin
+      env.cycles(1);
+      for (; index < env.phy.sent[y].size(); index++)
+      if (env.phy.sent[y][index].hdr.ftype == PAL_FL_TYPE_DATA && env.phy.sent[y][index].hdr.seq == 10'(n))
+        m = env.phy.tx_next[y];
+    end
+    if (m < 0) begin
+      env.model.fail(y, $sformatf("%s: flit %0d was never sent again", label, n));
+      return;
+    end
+    holes[0] = new(MATCH_SEQ, m, 1, ERR_UNCORR);
+    holes[1] = new(MATCH_SEQ, (m + 2) % 1024, 1, ERR_UNCORR);
+    env.phy.add_pick(y, holes[0]);
+    env.phy.add_pick(y, holes[1]);
+
+    // Wait for the NAK of m at x's port, then drop the link
+    index = env.phy.sent[x].size();
+    start = -1;
+    for (int c = 0; c < 600 && start < 0; c++) begin
+      env.cycles(1);
+      for (; index < env.phy.sent[x].size(); index++) begin
+        hdr_t h;
+        h = env.phy.sent[x][index].hdr;
+        if (h.ftype <= PAL_FL_TYPE_CTRL && h.nak == PAL_FL_NAK_SEL && h.nak_first == 10'(m))
+          start = env.phy.sent[x][index].start;
+      end
+    end
+    if (start < 0 || env.cycle != start + 3) begin
+      env.model.fail(x, $sformatf("%s: no NAK of flit %0d seen at its last beat", label, m));
+      return;
+    end
+    env.cycles(k - 5);
+    up_before = env.phy.linkup_cycle;
+    env.phy.link_drop(length);
+    fall = start + k;
+
+    // Note x's E as the fall is sampled
+    while (env.model.model_time < fall) env.cycles(1);
+    e_fall = env.model.side[x].e_abs;
+    wait_link_up(up_before, 200, up);
+    if (env.phy.linkdown_cycle != fall || up == up_before) begin
+      env.model.fail(x, $sformatf("%s: link low from %0d, up at %0d, expected low from %0d", label,
+                                  env.phy.linkdown_cycle, up, fall));
+      return;
+    end
+    env.cycles(WATCH);
+
+    // Expect SNAK_SENT to count the muted flit bound at start + 6 when x
+    // bound a flit every four cycles and the flits after both holes left y
+    // eight cycles apart. The NAK of m + 2 then entered the queue eight
+    // cycles after the NAK of m, in time for that boundary.
+    muted = k % 4 == 2 || k % 4 == 3;
+    certain = 1;
+    if (k == 6 || k == 7) begin
+      longint after[2];
+      after[0] = data_start(y, (m + 1) % 1024, start - 200);
+      after[1] = data_start(y, (m + 3) % 1024, start - 200);
+      certain = sent_at(x, start - 4) && sent_at(x, start + 4) && after[0] >= 0 &&
+          after[1] == after[0] + 8;
+      if (certain) env.model.side[x].cnt[PAL_FL_CNT_SNAK_SENT]++;
+      else env.model.side[x].slack_hi[PAL_FL_CNT_SNAK_SENT]++;
+      if (certain) muted_naks++;
+    end
+
+    // Find the acks and NAKs sent around the fall
+    last_ack = -1;
+    first_ack = -1;
+    nak_late = -1;
+    for (int i = 0; i < env.phy.sent[x].size(); i++) begin
+      hdr_t h;
+      h = env.phy.sent[x][i].hdr;
+      if (h.ftype > PAL_FL_TYPE_CTRL || env.phy.sent[x][i].start < start - 200) continue;
+      if (env.phy.sent[x][i].start <= fall) last_ack = h.ack;
+      else begin
+        if (first_ack < 0) first_ack = h.ack;
+        if (h.nak == PAL_FL_NAK_SEL && (h.nak_first == 10'(m) || h.nak_first == 10'(m + 2)))
+          nak_late = env.phy.sent[x][i].start;
+      end
+    end
+    ack_pending = ((e_fall - 1 - last_ack) & 10'h3FF) inside {[1 : 128]};
+    if (ack_pending && muted) pending_acks++;
+    $display("%s: NAK of %0d leaves at %0d, link low at %0d, up at %0d, %s flit%s, ack %0d before the fall with E %0d, %0d after",
+             label, m, start, fall, up, muted ? "a muted" : "no muted",
+             muted && k < 10 ? $sformatf(" %s the NAK of %0d", certain ? "with" : "perhaps with", (m + 2) % 1024) : "",
+             last_ack, e_fall % 1024, first_ack);
+
+    // Check that no muted flit leaves late and no NAK of either hole leaves after link-up
+    for (int s = 0; s < 2; s++) begin
+      int i;
+      i = first_from(s, fall + 1);
+      if (i < env.phy.sent[s].size() && env.phy.sent[s][i].start <= up + 2)
+        env.model.fail(s, $sformatf("%s: a flit started at %0d, after the fall at %0d and before link-up at %0d",
+                                    label, env.phy.sent[s][i].start, fall, up));
+    end
+    if (nak_late >= 0)
+      env.model.fail(x, $sformatf("%s: a NAK of flit %0d or %0d left at %0d, after link-up at %0d",
+                                  label, m, m + 2, nak_late, up));
+
+    // Check that the first flit after link-up carries a newer ack
+    if (ack_pending && (first_ack < 0 || ((first_ack - last_ack) & 10'h3FF) == 0))
+      env.model.fail(x, $sformatf("%s: E was %0d at the fall but the first flit after link-up acks %0d, as before the fall",
+                                  label, e_fall % 1024, first_ack));
+
+    env.drain();
+
+    // Take back the model's slack for a muted flit counted again as a
+    // replay, because a flit that never left is not counted
+    for (int s = 0; s < 2; s++)
+    if (env.model.side[s].slack_hi[PAL_FL_CNT_REPLAYED] > 0)
+      env.model.side[s].slack_hi[PAL_FL_CNT_REPLAYED]--;
+
+    // Compare this episode's NAKs sent at x and replays at both ends
+    for (int s = 0; s < 2; s++) begin
+      env.sb.read_counters(s);
+      for (int i = 0; i < PAL_FL_COUNTERS; i++) begin
+        longint seen;
+        longint want;
+        if (!(i == PAL_FL_CNT_REPLAYED || (i == PAL_FL_CNT_SNAK_SENT && s == x))) continue;
+        seen = env.sb.last_counters[s][i] - base[s][i];
+        want = env.model.side[s].cnt[i] - model_base[s][i];
+        if (seen != want && !(i == PAL_FL_CNT_SNAK_SENT && !certain && seen == want + 1))
+          env.model.fail(s, $sformatf("%s: %s grew by %0d, expected %0d", label,
+                                      env.sb.counter_names[i], seen, want));
+      end
+      env.sb.check_counters(s);
+    end
+  endtask
+
+  virtual task body();
+    run_for(500);
+    env.drain();
+    env.progress("link falls of 1 to 3 cycles at every phase of the flits after a NAK");
+    for (int i = 0; i < EPISODES; i++) episode((i / 8) % 2, 5 + i % 8, 1 + i % 3);
+    env.progress($sformatf("%0d falls muted a flit carrying a NAK, %0d a flit with a changed ack",
+                           muted_naks, pending_acks));
+    if (muted_naks == 0)
+      env.model.fail(0, "no fall muted a flit that surely carried a NAK, so the case was not reached");
+    if (pending_acks == 0)
+      env.model.fail(0, "no fall muted a flit with a changed ack, so the case was not reached");
+  endtask
+endclass
+
+// A peer INIT that passes at B in the cycle in which B's CTRL.REINIT takes effect
+class fl_test_reinit_peer_init extends fl_test;
+  int offsets[$];
+  int exact;
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+    offsets = '{-2, -1, 0, 1, 2, 0, -1, 1, 0, 2, -2, 0};
+  endfunction
+
+  virtual function void configure();
+    env.cfg.set_defaults();
+    env.cfg.load_pct = '{60, 60};
+  endfunction
+
+  // A re-inits, and B's own re-init takes effect offset cycles after A's
+  // first INIT passes at B
+  task trial(int offset);
+    string label;
+    bit [9:0] tag_a;
+    bit [9:0] tag_b;
+    bit [31:0] tags;
+    longint last;
+    longint pass;
+    longint write;
+    longint answer;
+    longint bound;
+    int index;
+    sent_t first;
+    sent_t reply;
+    bit got_first;
+    bit got_reply;
+    label = $sformatf("B's re-init %0d cycles after A's INIT passes", offset);
+    tag_a = env.model.side[0].tag + 10'd1;
+    tag_b = env.model.side[1].tag;
+
+    // Wait for A's first INIT at B's port
+    env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
+    last = -1;
+    for (int c = 0; c < 400 && last < 0; c++) begin
+      env.cycles(1);
+      if (env.phy.rx_hdr_cycle[1] == env.cycle && env.phy.rx_hdr[1].ftype == PAL_FL_TYPE_INIT &&
+          env.phy.rx_hdr[1].tag == tag_a)
+        last = env.cycle;
+    end
+    if (last < 0) begin
+      env.model.fail(1, $sformatf("%s: A's INIT with tag %0d never reached B", label, tag_a));
+      return;
+    end
+    pass = last + fl_model::PASS_DELAY;
+
+    // Start B's write so that its access phase ends at pass + offset
+    index = env.phy.sent[1].size();
+    env.cycles(2 + offset);
+    fork
+      env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
+    join_none
+    env.cycles(80);
+    write = env.apb[1].done_cycle;
+    if (write != pass + offset) begin
+      env.model.fail(1, $sformatf("%s: the write took effect at %0d, expected %0d", label, write,
+                                  pass + offset));
+      return;
+    end
+
+    // Find B's first INIT or INIT_ACK after the write, and its first INIT_ACK
+    got_first = 0;
+    got_reply = 0;
+    for (int i = index; i < env.phy.sent[1].size(); i++) begin
+      sent_t f;
+      f = env.phy.sent[1][i];
+      if (f.start <= write || f.hdr.ftype < PAL_FL_TYPE_INIT) continue;
+      if (!got_first) first = f;
+      got_first = 1;
+      if (!got_reply && f.hdr.ftype == PAL_FL_TYPE_INIT_ACK) begin
+        reply = f;
+        got_reply = 1;
+      end
+    end
+    answer = got_reply ? reply.start : -1;
+    $display("%s: INIT %0d passes at %0d, write at %0d, B sends %s tag %0d first at %0d, INIT_ACK at %0d",
+             label, tag_a, pass, write, got_first ? (first.hdr.ftype == PAL_FL_TYPE_INIT ? "INIT" : "INIT_ACK") : "nothing",
+             got_first ? first.hdr.tag : 0, got_first ? first.start : 0, answer);
+
+    // Check for one new tag and an INIT_ACK at the next boundary, well
+    // before A's next INIT. An INIT that passes in the flush cycle may be
+    // used or dropped, so that trial checks the tag alone.
+    if (offset == 0 || offset == -2) begin
+      bound = offset == 0 ? write + 8 : pass + 12;
+      if (!got_reply || reply.hdr.tag != tag_b + 10'd1 || reply.hdr.echo != tag_a ||
+          reply.hdr.seq[0] != 1'b0 || reply.start > bound)
+        env.model.fail(1, $sformatf("%s: expected INIT_ACK(%0d, %0d, 0) from B by cycle %0d, got %s",
+                                    label, tag_b + 10'd1, tag_a, bound,
+                                    got_reply ? $sformatf("INIT_ACK(%0d, %0d, %0d) at %0d", reply.hdr.tag,
+                                                          reply.hdr.echo, reply.hdr.seq[0], reply.start) : "none"));
+      if (offset == 0 && got_first && first.hdr.ftype != PAL_FL_TYPE_INIT_ACK)
+        env.model.fail(1, $sformatf("%s: B sent INIT(%0d) at %0d ahead of its INIT_ACK", label,
+                                    first.hdr.tag, first.start));
+      if (offset == 0) exact++;
+    end
+    if (offset == -1)
+      $display("%s: the INIT that passed in the flush cycle was %s", label,
+               got_reply && reply.start <= pass + 12 ? "used" : "dropped");
+
+    // Check that both ends are back in one session with the model's tags
+    env.wait_both_active();
+    env.cycles(fl_model::LAG + 8);
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].read(PAL_FL_REG_TAGS, tags);
+      if (tags != env.model.reg_value(s, PAL_FL_REG_TAGS))
+        env.model.fail(s, $sformatf("%s: TAGS %08h, the model expects %08h", label, tags,
+                                    env.model.reg_value(s, PAL_FL_REG_TAGS)));
+    end
+    env.apb[1].read(PAL_FL_REG_TAGS, tags);
+    if (offset <= 0 && tags[9:0] != tag_b + 10'd1)
+      env.model.fail(1, $sformatf("%s: B's tag is %0d, expected one new tag, %0d", label, tags[9:0],
+                                  tag_b + 10'd1));
+    env.cycles(300);
+  endtask
+
+  virtual task body();
+    run_for(1000);
+    env.progress("A re-inits, and B's re-init meets A's INIT at offsets of -2 to 2 cycles");
+    foreach (offsets[i]) trial(offsets[i]);
+    env.drain();
+    if (exact == 0) env.model.fail(1, "no re-init met the INIT in its cycle, so the case was not reached");
+  endtask
+endclass
