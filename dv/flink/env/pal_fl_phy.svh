@@ -50,6 +50,7 @@ class fl_phy;
   beat_t inject[2][$];
   fl_pick picks[2][$];
   bit random_errors;
+  int delay;
 
   // Transmit and receive framing per port
   int tx_n[2];
@@ -107,9 +108,7 @@ class fl_phy;
     this.model = model;
     this.cov = cov;
     this.cfg = cfg;
-    for (int d = 0; d < 2; d++) begin
-      for (int i = 0; i < CHAN_DELAY - 1; i++) chan[d].push_back('{0, 0, '0});
-    end
+    set_delay(CHAN_DELAY);
     // The link comes up after the first reset
     link = 0;
     hold_down = 1;
@@ -124,6 +123,16 @@ class fl_phy;
       vif[s].rx_data = '0;
       vif[s].link_up = link;
       vif[s].retrain_ack = 0;
+    end
+  endfunction
+
+  // Set the channel delay, only while the channel is idle before the first
+  // reset, because the beats in flight are dropped
+  function void set_delay(int cycles);
+    delay = cycles;
+    for (int d = 0; d < 2; d++) begin
+      chan[d].delete();
+      for (int i = 0; i < cycles - 1; i++) chan[d].push_back('{0, 0, '0});
     end
   endfunction
 
