@@ -30,7 +30,8 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
                 fl_model_m1_ack_passes_goback fl_model_m2_ack_passes_range \
                 fl_model_m3_goback_nothing_missing fl_model_m4_lost_nak_no_held_flit \
                 fl_model_p1_bypass_moves_e fl_model_p2_read_meets_write \
-                fl_model_p3_bypass_behind_delivery nakq_retrain retrain_ack_progress random
+                fl_model_p3_bypass_behind_delivery nakq_retrain retrain_ack_progress \
+                retrain_ack_short retrain_ack_limit0 retrain_ack_request random
 FL_SEEDS_random ?= 1 2 3 4
 FL_SEEDS_uncorrectable ?= 1 2 3 4 5 6 7 8
 

@@ -89,7 +89,8 @@ Tests act at falling edges, between the loop's steps.
      - One per side. Runs the setup and access phases, and can place an
        access so that its setup cycle ends at the first edge after a reset.
    * - PHY and channel
-     - Delays every beat by 48 cycles. Holds ``phy_link_up`` at both ends,
+     - Delays every beat by 48 cycles, or by a delay that a test sets
+       before the first reset. Holds ``phy_link_up`` at both ends,
        raises it after the first reset, and runs the four-phase retrain
        handshake with a training time set per retrain. Drops the link
        without a request for a chosen time. Loses beats in flight while the
@@ -322,6 +323,23 @@ Tests
        each. With three flits unacked, STATUS.RETRAINS must read 1 after
        link-up, as the model gives. TX_SEQ is printed to show whether the
        ack was used.
+   * - ``retrain_ack_short``
+     - A 10-cycle channel, RETRAIN_LIMIT and RETRAIN_THRESH at 255 and
+       REPLAY_TIMER at 60,000. A sends six flits and B, with ACK_BOUND at
+       20, acks the first three in a control flit that passes at A in cycle
+       V. The link falls without a request for one cycle, first sampled low
+       at V or V + 1, or for two cycles from V, twice each. STATUS.RETRAINS
+       must read 1 after link-up, with TX_SEQ.OLDEST showing the ack used.
+   * - ``retrain_ack_limit0``
+     - As ``retrain_ack_short`` with RETRAIN_LIMIT at 0 and ACK_BOUND at
+       40, so that B's control flit acks all six flits. A must return to
+       ACTIVE with STATUS.RETRAINS 0 and IRQ_STATUS.FAILED clear, and is
+       re-initialized before the next trial when it is not.
+   * - ``retrain_ack_request``
+     - As ``retrain_ack_short``, but B writes CTRL.RETRAIN for a one-cycle
+       training, placed so that A first samples the link low at V or
+       V + 1, twice each. The lead of the write is measured first on an
+       idle link. STATUS.RETRAINS of A must read 1 after link-up.
    * - ``retrain_resume``
      - Every flit from A uncorrectable until a retrain starts, then clean;
        exactly one retrain, and STATUS.REWINDS and RETRAINS zero after

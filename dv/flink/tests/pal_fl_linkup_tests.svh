@@ -321,3 +321,261 @@ class fl_test_retrain_ack_progress extends fl_test_linkup;
     env.drain();
   endtask
 endclass
+
+// Ack progress from a flit that passes as a retrain starts, after
+// trainings of one and two cycles on a 10-cycle channel. B sends no data,
+// so its acks reach A in control flits alone.
+class fl_test_retrain_ack extends fl_test_linkup;
+  localparam int DELAY = 10;
+  int limit;
+  int ack_bound;
+  int gap;
+  int acked;
+  int offsets[$];
+  int lengths[$];
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+    limit = 255;
+    ack_bound = 20;
+    gap = 16;
+    acked = 3;
+    offsets = '{0, 1, 0, 0, 1, 0};
+    lengths = '{1, 1, 2, 1, 1, 2};
+  endfunction
+
+  virtual function void configure();
+    env.cfg.set_defaults();
+    env.cfg.load_pct = '{0, 0};
+    env.cfg.ack_bound = ack_bound;
+    env.cfg.refresh = 2000;
+    env.cfg.replay_timer = 60000;
+    env.cfg.retrain_thresh = 255;
+    env.cfg.retrain_limit = limit;
+    env.phy.set_delay(DELAY);
+  endfunction
+
+  // Send six flits from A, the last three after gap idle cycles, and wait
+  // for B's first control flit to ack the first ones. Returns the number of
+  // the first flit and the cycle of the control flit's last beat at B, or -1.
+  task six_flits(string label, output longint base, output longint sent);
+    fl_flit_txn t;
+    bit early;
+    wait_quiet(0, 3000);
+    base = env.model.side[0].next_abs;
+    for (int k = 0; k < 6; k++) begin
+      t = good_frame();
+      if (k == 3) t.gap_before = gap;
+      env.drv[0].push(t);
+    end
+
+    sent  = -1;
+    early = 0;
+    for (int n = 0; n < 600 && sent < 0; n++) begin
+      hdr_t h;
+      env.cycles(1);
+      h = env.phy.tx_hdr[1];
+      if (env.phy.tx_hdr_cycle[1] == env.cycle && h.ftype <= PAL_FL_TYPE_CTRL) begin
+        if (h.ftype == PAL_FL_TYPE_CTRL && h.ack == 10'(base + acked - 1)) sent = env.cycle;
+        else if (((h.ack - 10'(base)) & 10'h3FF) < 6) early = 1;
+      end
+    end
+    if (sent < 0 || early) begin
+      env.model.fail(0, $sformatf("%s: no control flit from B acking exactly %0d flits, so the case was not reached",
+                                  label, acked));
+      sent = -1;
+    end
+  endtask
+
+  // Wait for cycle c, noting the cycle in which the control flit that acks
+  // through number ack reaches A whole
+  task wait_until(longint c, bit [9:0] ack, inout longint arrived);
+    while (env.cycle < c) begin
+      env.cycles(1);
+      if (env.phy.rx_hdr_cycle[0] == env.cycle && env.phy.rx_hdr[0].ftype == PAL_FL_TYPE_CTRL &&
+          env.phy.rx_hdr[0].ack == ack)
+        arrived = env.cycle;
+    end
+  endtask
+
+  // Check A's registers after link-up at cycle up against the expected
+  // count and the model. The reads end within ten cycles of link-up, before
+  // an ack of the remaining flits can reach A, and TX_SEQ.OLDEST shows that
+  // none did.
+  task check_after(string label, longint base, longint pass, longint arrived, int offset,
+                   int length, longint up);
+    bit [31:0] status;
+    bit [31:0] tx_seq;
+    bit [31:0] irq;
+    int expected;
+    longint low;
+    expected = acked == 6 ? 0 : 1;
+    low = env.phy.linkdown_cycle;
+    env.apb[0].read(PAL_FL_REG_STATUS, status);
+    env.apb[0].read(PAL_FL_REG_TX_SEQ, tx_seq);
+    env.apb[0].read(PAL_FL_REG_IRQ_STATUS, irq);
+    $display("%s: V at %0d, A low from %0d to link-up at %0d, STATE %0d, RETRAINS %0d, TX_SEQ.OLDEST %0d NEXT %0d, IRQ_STATUS %03b",
+             label, pass, low, up, status[2:0], status[23:16], tx_seq[9:0], tx_seq[25:16], irq[2:0]);
+
+    // Check that the case was reached
+    if (arrived != pass - fl_model::PASS_DELAY)
+      env.model.fail(0, $sformatf("%s: the control flit reached A at %0d, expected %0d", label,
+                                  arrived, pass - fl_model::PASS_DELAY));
+    if (low != pass + offset || up - low != length)
+      env.model.fail(0, $sformatf("%s: A saw the link low from %0d to %0d, expected %0d to %0d",
+                                  label, low, up, pass + offset, pass + offset + length));
+
+    // Check the ack, then the count
+    if (tx_seq[9:0] != 10'(base + acked) || tx_seq[25:16] != 10'(base + 6))
+      env.model.fail(0, $sformatf("%s: TX_SEQ.OLDEST %0d NEXT %0d, expected %0d and %0d with the ack used",
+                                  label, tx_seq[9:0], tx_seq[25:16], 10'(base + acked), 10'(base + 6)));
+    if (status[2:0] != LK_ACTIVE)
+      env.model.fail(0, $sformatf("%s: STATUS.STATE %0d after link-up, expected ACTIVE (2)", label,
+                                  status[2:0]));
+    if (status[23:16] != expected)
+      env.model.fail(0, $sformatf("%s: STATUS.RETRAINS %0d after link-up, expected %0d with %0d flits unacked",
+                                  label, status[23:16], expected, 6 - acked));
+    if (irq[PAL_FL_IRQ_FAILED_BIT])
+      env.model.fail(0, $sformatf("%s: IRQ_STATUS.FAILED set", label));
+
+    // Compare with the model once it has replayed the reads
+    while (env.cycle < up + fl_model::LAG + 3) env.cycles(1);
+    if (env.model.side[0].retrains != expected || env.model.side[0].state != LK_ACTIVE)
+      env.model.fail(0, $sformatf("%s: the model gives RETRAINS %0d in state %0d, expected %0d in ACTIVE",
+                                  label, env.model.side[0].retrains, env.model.side[0].state,
+                                  expected));
+
+    // Bring A back with a re-init when it is not ACTIVE, so that the next
+    // trial starts clean
+    if (status[2:0] != LK_ACTIVE) begin
+      env.progress($sformatf("%s: A in state %0d, re-init of A", label, status[2:0]));
+      env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
+      env.wait_both_active();
+      env.apb[0].write(PAL_FL_REG_IRQ_STATUS, 3'b111);
+      env.cycles(100);
+    end
+  endtask
+
+  // The link falls without a request, first sampled low at V + offset, for
+  // length cycles
+  task drop_trial(int offset, int length);
+    string label;
+    longint base;
+    longint sent;
+    longint pass;
+    longint arrived;
+    longint up_before;
+    longint up;
+    label = $sformatf("%0d-cycle fall first sampled at V + %0d", length, offset);
+    six_flits(label, base, sent);
+    if (sent < 0) return;
+    pass = sent + env.phy.delay + fl_model::PASS_DELAY;
+    arrived = -1;
+
+    // Ask for the drop two cycles ahead, because the PHY model drives the
+    // new level after the next edge
+    wait_until(pass + offset - 2, 10'(base + acked - 1), arrived);
+    up_before = env.phy.linkup_cycle;
+    env.phy.link_drop(length);
+    wait_until(pass + 1, 10'(base + acked - 1), arrived);
+    wait_link_up(up_before, 200, up);
+    check_after(label, base, pass, arrived, offset, length, up);
+
+    // Send one more flit, so that B acks the go-back
+    if (acked < 6) env.drv[0].push(good_frame());
+  endtask
+
+  virtual task body();
+    run_for(500);
+    env.drain();
+    env.progress($sformatf("link falls as B's ack of %0d of six flits passes at A", acked));
+    foreach (offsets[i]) drop_trial(offsets[i], lengths[i]);
+    env.drain();
+  endtask
+endclass
+
+// With RETRAIN_LIMIT 0, B's control flit acks all six flits as the link
+// falls, so nothing is unacked when the retrain starts and the link stays up
+class fl_test_retrain_ack_limit0 extends fl_test_retrain_ack;
+  // Six flits in a row, and an ACK_BOUND long enough for one control flit
+  // to ack them all
+  function new(fl_env env, string name);
+    super.new(env, name);
+    limit = 0;
+    ack_bound = 40;
+    gap = 0;
+    acked = 6;
+  endfunction
+endclass
+
+// B requests the retrain, and A sees a one-cycle fall as B's ack of three
+// flits passes at A
+class fl_test_retrain_ack_request extends fl_test_retrain_ack;
+  longint lead;
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+    offsets = '{0, 1, 0, 1};
+  endfunction
+
+  // Measure on an idle link the cycles from the call of B's CTRL.RETRAIN
+  // write to the edge at which A first samples the link low
+  task calibrate();
+    longint call;
+    longint up_before;
+    longint up;
+    wait_quiet(0, 3000);
+    up_before = env.phy.linkup_cycle;
+    call = env.cycle;
+    env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+    wait_link_up(up_before, 200, up);
+    lead = env.phy.linkdown_cycle - call;
+    $display("CTRL.RETRAIN on B: link low from %0d cycles after the call to %0d", lead, up - call);
+    if (up == up_before || up - env.phy.linkdown_cycle != 1)
+      env.model.fail(1, $sformatf("a retrain of B with a one-cycle training held the link low from %0d to %0d",
+                                  env.phy.linkdown_cycle, up));
+    env.cycles(200);
+  endtask
+
+  task request_trial(int offset);
+    string label;
+    longint base;
+    longint sent;
+    longint pass;
+    longint arrived;
+    longint up_before;
+    longint up;
+    label = $sformatf("CTRL.RETRAIN on B, fall first sampled at A at V + %0d", offset);
+    six_flits(label, base, sent);
+    if (sent < 0) return;
+    pass = sent + env.phy.delay + fl_model::PASS_DELAY;
+    arrived = -1;
+    if (pass + offset - lead < env.cycle) begin
+      env.model.fail(1, $sformatf("%s: B's write would have to start %0d cycles ago", label,
+                                  env.cycle - (pass + offset - lead)));
+      return;
+    end
+
+    // Start the write in the background, so that the arrival is seen
+    wait_until(pass + offset - lead, 10'(base + acked - 1), arrived);
+    up_before = env.phy.linkup_cycle;
+    fork
+      env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_RETRAIN_BIT);
+    join_none
+    wait_until(pass + 1, 10'(base + acked - 1), arrived);
+    wait_link_up(up_before, 200, up);
+    check_after(label, base, pass, arrived, offset, 1, up);
+    env.drv[0].push(good_frame());
+  endtask
+
+  virtual task body();
+    run_for(500);
+    env.drain();
+    env.phy.train_len = 1;
+    env.progress("one-cycle training requested by B, on an idle link");
+    calibrate();
+    env.progress("B requests a retrain that A sees as its ack of three of six flits passes");
+    foreach (offsets[i]) request_trial(offsets[i]);
+    env.drain();
+  endtask
+endclass

@@ -141,6 +141,18 @@ package pal_fl_tests_pkg;
         fl_test_retrain_ack_progress t = new(env, name);
         return t;
       end
+      "retrain_ack_short": begin
+        fl_test_retrain_ack t = new(env, name);
+        return t;
+      end
+      "retrain_ack_limit0": begin
+        fl_test_retrain_ack_limit0 t = new(env, name);
+        return t;
+      end
+      "retrain_ack_request": begin
+        fl_test_retrain_ack_request t = new(env, name);
+        return t;
+      end
       "random": begin
         fl_test_random t = new(env, name);
         return t;
