@@ -1301,8 +1301,12 @@ follows. Where the order is free, a test must accept either order.
        flit counts one in RX_LOST.
    * - Flush with a flit bound on transmit
      - The flit leaves whole.
-   * - Flush and a flit that passes its checks in the same cycle
+   * - Flush and a data or control flit that passes its checks in the
+       same cycle
      - The flit is dropped and not counted lost.
+   * - Flush and an INIT or INIT_ACK that passes its checks in the same
+       cycle
+     - The flit is used as in any other cycle.
    * - Flush and an ack in one cycle
      - The ack in the cycle that decides the flush is not applied, and
        the flits it would release count in TX_LOST.

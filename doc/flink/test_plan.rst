@@ -682,9 +682,6 @@ These cases are not failures, and the model accepts both readings:
 * Whether a first beat taken in the flush cycle of a new peer session
   belongs to the old session (and counts in TX_LOST) or the new one is not
   stated. The model takes it as the new session's first flit.
-* Whether an INIT or INIT_ACK that passes in the flush cycle of a
-  CTRL.REINIT is used, or dropped as any flit that passes in the flush
-  cycle, is not stated. The block uses it, and the model accepts both.
 
 Cover points
 ------------
