@@ -482,17 +482,22 @@ Packer, coalescer (``pal_coal``) and link control
    * - ``co_ack_seq``, ``co_nak``, ``co_cred0``, ``co_cred1``
      - Header ack, NAK flag and the two credit entries for the next flit.
    * - ``pk_fields_take``
-     - Pulse in the cycle in which the packer latches the four fields above
-       into a data or normal control flit whose first beat goes out, also
-       one that a link fall then cuts short. The
-       coalescer then clears the NAK, advances the credit rotation,
-       restarts its ack timer and restarts the wait of the two classes
-       carried. Every other pending total keeps its wait. The fields change
-       no earlier than the next cycle.
+     - Pulse in the cycle in which the header of a data or normal control
+       flit is in the beat stage and the packer latches the four fields
+       above into it. The header beat is driven at the end of that cycle
+       unless ``phy_link_up`` is low in it or it is the first cycle of
+       RETRAIN or FAILED after ACTIVE, and in either case the packer drops
+       the flit. The coalescer samples both conditions itself and takes the
+       fields only with a header that leaves, also one that a link fall
+       then cuts short. A take clears the NAK and the owed ack, advances
+       the credit rotation, restarts the ack and refresh timers and
+       restarts the wait of the two classes carried. Every other pending
+       total keeps its wait. The fields change no earlier than the next
+       cycle.
    * - ``co_ctrl_req``
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
-       data flit is ready. ``pk_fields_take`` clears it unless a due total
+       data flit is ready. A take of the fields clears it unless a due total
        is left out of the flit, which keeps it up until a flit carries
        that total.
    * - ``co_ctrl_more``

@@ -1,4 +1,4 @@
-// Transmit cell ownership checker
+// Cell ownership and field take checkers
 
 module pal_bridge_chk #(
     parameter int CELLS  = 2048,
@@ -157,4 +157,82 @@ bind pal_bridge pal_bridge_chk #(
     .rp_free_cell   (rp_free_cell),
     .pk_free_valid  (pk_free_valid),
     .pk_free_cell   (pk_free_cell)
+);
+
+// Fields taken by the coalescer against the flits on the wire
+module pal_bridge_fields_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         pk_fields_take,
+    input logic         take,
+    input logic [  9:0] co_ack_seq,
+    input logic         co_nak,
+    input logic [ 15:0] co_cred0,
+    input logic [ 15:0] co_cred1,
+    input logic         phy_tx_valid,
+    input logic         phy_tx_flit_start,
+    input logic [511:0] phy_tx_data,
+    input logic         pk_flit_sent
+);
+
+  // INIT and INIT_ACK carry no slots and a nonzero subtype
+  wire init_start = phy_tx_flit_start && phy_tx_data[27:24] == 4'd0 && phy_tx_data[23:21] != 3'd0;
+  wire normal_start = phy_tx_flit_start && !init_start;
+
+  logic normal_q;
+  logic [31:0] cred_q;
+
+  // Keep the kind of the flit on the wire and the credit field taken for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_q <= 1'b0;
+      cred_q   <= '0;
+    end else begin
+      if (phy_tx_flit_start) normal_q <= normal_start;
+      if (take) cred_q <= {co_cred1, co_cred0};
+    end
+  end
+
+  // A take happens exactly with a normal flit's header beat leaving
+  a_take_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> normal_start)
+  else $error("pal_bridge: fields taken for a flit whose header beat did not leave");
+
+  a_leave_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) normal_start |-> $past(take))
+  else $error("pal_bridge: normal flit left without a take of its fields");
+
+  // The wire carries the fields that were taken
+  a_take_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |=> phy_tx_data[19:10] == $past(co_ack_seq) && phy_tx_data[20] == $past(co_nak))
+  else $error("pal_bridge: header ack or NAK differs from the fields taken");
+
+  a_take_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_flit_sent && normal_q |-> phy_tx_valid && phy_tx_data[416+:32] == cred_q)
+  else $error("pal_bridge: credit field %h differs from the one taken, %h", phy_tx_data[416+:32],
+              cred_q);
+
+  c_take :
+  cover property (@(posedge clk) disable iff (!rst_n) take);
+
+  c_header_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) pk_fields_take && !take);
+
+endmodule
+
+bind pal_bridge pal_bridge_fields_chk u_pal_bridge_fields_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pk_fields_take   (pk_fields_take),
+    .take             (u_coal.take),
+    .co_ack_seq       (co_ack_seq),
+    .co_nak           (co_nak),
+    .co_cred0         (co_cred0),
+    .co_cred1         (co_cred1),
+    .phy_tx_valid     (phy_tx_valid),
+    .phy_tx_flit_start(phy_tx_flit_start),
+    .phy_tx_data      (phy_tx_data),
+    .pk_flit_sent     (pk_flit_sent)
 );

@@ -6,7 +6,7 @@ module pal_coal_chk (
     input logic        lk_flush,
     input logic [ 2:0] lk_state,
     input logic        rc_nak_req,
-    input logic        pk_fields_take,
+    input logic        take,
     input logic        rb_release_valid,
     input logic [ 2:0] rb_release_class,
     input logic [87:0] lk_cfg_credit_limit,
@@ -60,7 +60,7 @@ module pal_coal_chk (
 
     // Count the cycles a total has waited since it changed or was carried
     logic [15:0] wait_q;
-    wire carried = pk_fields_take && (co_cred0[14:12] == c || co_cred1[14:12] == c);
+    wire carried = take && (co_cred0[14:12] == c || co_cred1[14:12] == c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) wait_q <= '0;
@@ -90,11 +90,11 @@ module pal_coal_chk (
 
   // Entry 0 walks the classes one step per take and restarts at a flush
   a_rotate_step :
-  assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take && !lk_flush |=>
+  assert property (@(posedge clk) disable iff (!rst_n) take && !lk_flush |=>
       co_cred0[14:12] == $past(co_cred0[14:12]) + 3'd1);
 
   a_rotate_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !pk_fields_take && !lk_flush |=>
+  assert property (@(posedge clk) disable iff (!rst_n) !take && !lk_flush |=>
       co_cred0[14:12] == $past(co_cred0[14:12]));
 
   a_rotate_flush :
@@ -128,7 +128,7 @@ module pal_coal_chk (
   // A NAK is cleared only by a take or a flush
   a_nak_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      co_nak && !pk_fields_take && !lk_flush |=> co_nak);
+      co_nak && !take && !lk_flush |=> co_nak);
 
   a_nak_set :
   assert property (@(posedge clk) disable iff (!rst_n) rc_nak_req && !lk_flush |=> co_nak);
@@ -162,7 +162,7 @@ bind pal_coal pal_coal_chk u_coal_chk (
     .lk_flush           (lk_flush),
     .lk_state           (lk_state),
     .rc_nak_req         (rc_nak_req),
-    .pk_fields_take     (pk_fields_take),
+    .take               (take),
     .rb_release_valid   (rb_release_valid),
     .rb_release_class   (rb_release_class),
     .lk_cfg_credit_limit(lk_cfg_credit_limit),

@@ -32,7 +32,9 @@ module pal_pack_chk (
     input logic pk_ctrl_done,
     input logic pk_tx_idle,
     input logic pk_flit_sent,
-    input logic pk_lost
+    input logic pk_lost,
+    input logic link_stop,
+    input logic flush_apply
 );
 
   localparam logic [2:0] INIT = 3'd1;
@@ -149,6 +151,15 @@ module pal_pack_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pk_ctrl_done |-> $past(lk_ctrl_req));
   a_fields_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take |=> !pk_fields_take);
+
+  // A marked header leaves at the next edge exactly when the link is up and
+  // link control does not stop the packer, the two conditions the coalescer
+  // takes the fields on. A flush never drops it.
+  a_fields_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pk_fields_take |=> phy_tx_flit_start == $past(phy_link_up && !link_stop));
+  a_fields_no_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take |-> !flush_apply);
   a_flit_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pk_flit_sent |-> phy_tx_valid);
   a_free_lost :
@@ -188,7 +199,9 @@ bind pal_pack pal_pack_chk u_pal_pack_chk (
     .pk_ctrl_done(pk_ctrl_done),
     .pk_tx_idle(pk_tx_idle),
     .pk_flit_sent(pk_flit_sent),
-    .pk_lost(pk_lost)
+    .pk_lost(pk_lost),
+    .link_stop(link_stop),
+    .flush_apply(flush_apply)
 );
 
 // Commit stage assertions

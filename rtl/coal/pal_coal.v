@@ -14,6 +14,7 @@ module pal_coal (
     pk_sent_class,
     pk_sent_cells,
     pk_fields_take,
+    phy_link_up,
     lk_state,
     lk_flush,
     lk_cfg_credit_limit,
@@ -54,7 +55,8 @@ module pal_coal (
   input wire [COUNT_W-1:0] pk_sent_cells;
   input wire pk_fields_take;
 
-  // Link control and configuration
+  // PHY and link control, configuration
+  input wire phy_link_up;
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_flush;
   input wire [PAL_CLASSES*PAL_ALLOC_W-1:0] lk_cfg_credit_limit;
@@ -126,6 +128,9 @@ module pal_coal (
   wire    [PAL_CLASS_W-1:0] entry1_class;
   wire    [         TW-1:0] entry1_total;
 
+  reg                       was_active;
+  wire                      link_stop;
+  wire                      take;
   wire                      active;
   wire                      ack_news;
   wire                      ack_news_next;
@@ -155,6 +160,14 @@ module pal_coal (
   assign take1_class  = co_cred1[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
   assign take1_total  = co_cred1[PAL_CRED_TOTAL_LSB+:TW];
 
+  // Take the fields only with a header that leaves. The packer marks the
+  // header a cycle before it is driven and drops it when that cycle has the
+  // link down or is the first one out of ACTIVE, so the same two conditions
+  // are checked here. The packer never applies a flush with a header in its
+  // beat stage.
+  assign link_stop    = was_active && (lk_state == PAL_LK_RETRAIN || lk_state == PAL_LK_FAILED);
+  assign take         = pk_fields_take && phy_link_up && !link_stop;
+
   assign entry0_valid = rc_cred_valid & rc_cred_field[PAL_CRED_VALID_BIT];
   assign entry0_class = rc_cred_field[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
   assign entry0_total = rc_cred_field[PAL_CRED_TOTAL_LSB+:TW];
@@ -165,7 +178,7 @@ module pal_coal (
   // Count releases and record what each take carried
   always @(*) begin
     for (c = 0; c < NC; c = c + 1) begin
-      carried[c] = pk_fields_take &&
+      carried[c] = take &&
           (take0_class == c[PAL_CLASS_W-1:0] || take1_class == c[PAL_CLASS_W-1:0]);
       if (lk_flush) begin
         total_next[c*TW+:TW] = {TW{1'b0}};
@@ -173,8 +186,8 @@ module pal_coal (
       end else begin
         total_next[c*TW+:TW] = total[c*TW+:TW] +
             {{(TW - 1) {1'b0}}, rb_release_valid && rb_release_class == c[PAL_CLASS_W-1:0]};
-        if (pk_fields_take && take1_class == c[PAL_CLASS_W-1:0]) sent_next[c*TW+:TW] = take1_total;
-        else if (pk_fields_take && take0_class == c[PAL_CLASS_W-1:0])
+        if (take && take1_class == c[PAL_CLASS_W-1:0]) sent_next[c*TW+:TW] = take1_total;
+        else if (take && take0_class == c[PAL_CLASS_W-1:0])
           sent_next[c*TW+:TW] = take0_total;
         else sent_next[c*TW+:TW] = sent[c*TW+:TW];
       end
@@ -220,22 +233,22 @@ module pal_coal (
   );
 
   // Rotate the first entry, from class 0 after a flush
-  assign rotate_next = lk_flush ? {PAL_CLASS_W{1'b0}} : pk_fields_take ? rotate + 1'b1 : rotate;
+  assign rotate_next = lk_flush ? {PAL_CLASS_W{1'b0}} : take ? rotate + 1'b1 : rotate;
   assign rotate_after = rotate_next + 1'b1;
   assign cred1_class = oldest_found ? oldest_class : rotate_after;
 
   // Time the ack, NAK and control flits
   assign active = lk_state == PAL_LK_ACTIVE;
-  assign ack_sent_next = lk_flush ? NO_ACK : (pk_fields_take ? co_ack_seq : ack_sent);
-  assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~pk_fields_take));
+  assign ack_sent_next = lk_flush ? NO_ACK : (take ? co_ack_seq : ack_sent);
+  assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~take));
   // Owe the ack again after a duplicate, because the peer missed it even
   // though it has not moved
-  assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~pk_fields_take));
+  assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~take));
   assign ack_news = (co_ack_seq != ack_sent) | dup_owed;
   assign ack_news_next = (rc_ack_local != ack_sent_next) | dup_owed_next;
 
   // Every flit carries the ack, so one count serves it
-  assign coal_count_next = (pk_fields_take || lk_flush || !ack_news) ? {PAL_TIMER_W{1'b0}} :
+  assign coal_count_next = (take || lk_flush || !ack_news) ? {PAL_TIMER_W{1'b0}} :
       (coal_count == TIMER_MAX) ? coal_count : coal_count + 1'b1;
 
   // Age each pending total on its own, because a flit carries only two of
@@ -267,7 +280,7 @@ module pal_coal (
     end
   end
 
-  assign refresh_count_next = (pk_fields_take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
+  assign refresh_count_next = (take || lk_flush || !active) ? {PAL_TIMER_W{1'b0}} :
       (refresh_count == TIMER_MAX) ? refresh_count : refresh_count + 1'b1;
 
   // Update the far-end ledger and available credit
@@ -306,6 +319,7 @@ module pal_coal (
       coal_count    <= {PAL_TIMER_W{1'b0}};
       refresh_count <= {PAL_TIMER_W{1'b0}};
       class_wait    <= {WAIT_W{1'b0}};
+      was_active    <= 1'b0;
     end else begin
       total         <= total_next;
       sent          <= sent_next;
@@ -317,6 +331,7 @@ module pal_coal (
       coal_count    <= coal_count_next;
       refresh_count <= refresh_count_next;
       class_wait    <= class_wait_next;
+      was_active    <= active;
     end
   end
 

@@ -7,6 +7,8 @@ module tb;
   localparam int MAX_ERRORS = 20;
   localparam logic [2:0] LK_INIT = 3'd1;
   localparam logic [2:0] LK_ACTIVE = 3'd2;
+  localparam logic [2:0] LK_RETRAIN = 3'd3;
+  localparam logic [2:0] LK_FAILED = 3'd4;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -21,6 +23,7 @@ module tb;
   logic [ 2:0] pk_sent_class = '0;
   logic [ 2:0] pk_sent_cells = '0;
   logic        pk_fields_take = 1'b0;
+  logic        phy_link_up = 1'b1;
   logic [ 2:0] lk_state = LK_ACTIVE;
   logic        lk_flush = 1'b0;
   logic [87:0] lk_cfg_credit_limit = '0;
@@ -52,6 +55,7 @@ module tb;
       .pk_sent_class      (pk_sent_class),
       .pk_sent_cells      (pk_sent_cells),
       .pk_fields_take     (pk_fields_take),
+      .phy_link_up        (phy_link_up),
       .lk_state           (lk_state),
       .lk_flush           (lk_flush),
       .lk_cfg_credit_limit(lk_cfg_credit_limit),
@@ -85,6 +89,7 @@ module tb;
   int    m_ledger_sent[CLASSES];
   int    m_ledger_rcvd[CLASSES];
   int    m_avail[CLASSES];
+  bit    m_was_active;
 
   // Far end: cells it has released back, never more than were sent
   int    far_total[CLASSES];
@@ -103,6 +108,10 @@ module tb;
   int    send_pct;
   int    cred_pct;
   int    init_pct;
+  int    fall_pct;
+  int    stop_pct;
+  bit    link_down_now;
+  logic [2:0] stop_state = LK_ACTIVE;
   bit    flush_now;
   bit    reset_now;
 
@@ -120,6 +129,7 @@ module tb;
   int    takes;
   int    clamped;
   int    first_after_reset;
+  int    dropped;
 
   function automatic int mod(int v);
     return ((v % 4096) + 4096) % 4096;
@@ -133,6 +143,13 @@ module tb;
 
   function automatic int limit_of(int c);
     return int'(lk_cfg_credit_limit[c*11+:11]);
+  endfunction
+
+  // The packer drives the header only with the link up and outside the
+  // first cycle that leaves ACTIVE for RETRAIN or FAILED
+  function automatic bit took();
+    return pk_fields_take && phy_link_up &&
+        !(m_was_active && (lk_state == LK_RETRAIN || lk_state == LK_FAILED));
   endfunction
 
   function automatic int avail_of(int c);
@@ -169,6 +186,7 @@ module tb;
     m_refresh  = 0;
     m_req      = 1'b0;
     m_more     = 1'b0;
+    m_was_active = 1'b0;
   endtask
 
   // Compare every output with the model
@@ -212,6 +230,8 @@ module tb;
     bit was_pending[CLASSES];
     bit carried[CLASSES];
     int q[$];
+    bit take;
+    take   = took();
     active = (lk_state == LK_ACTIVE);
     news   = (m_ack != m_ack_sent) || m_dup;
     for (int c = 0; c < CLASSES; c++) begin
@@ -219,7 +239,7 @@ module tb;
       carried[c] = 1'b0;
     end
     foreach (m_age[i]) was_pending[m_age[i]] = 1'b1;
-    if (pk_fields_take) begin
+    if (take) begin
       carried[co_cred0[14:12]] = 1'b1;
       carried[co_cred1[14:12]] = 1'b1;
     end
@@ -238,15 +258,15 @@ module tb;
       m_rotate   = 0;
     end else begin
       // What a take carried
-      if (pk_fields_take) begin
+      if (take) begin
         m_sent[co_cred0[14:12]] = int'(co_cred0[11:0]);
         m_sent[co_cred1[14:12]] = int'(co_cred1[11:0]);
         m_ack_sent = m_ack;
         m_rotate = (m_rotate + 1) % CLASSES;
       end
       if (rb_release_valid) m_total[rb_release_class] = mod(m_total[rb_release_class] + 1);
-      m_nak = rc_nak_req || (m_nak && !pk_fields_take);
-      m_dup = rc_dup || (m_dup && !pk_fields_take);
+      m_nak = rc_nak_req || (m_nak && !take);
+      m_dup = rc_dup || (m_dup && !take);
 
       // Pending classes keep their age. New ones, and those still pending
       // after a take carried them, join at the back.
@@ -278,9 +298,9 @@ module tb;
 
     // Control flit timers. The ack rides every flit, a total only the
     // flits that carry its class.
-    if (pk_fields_take || lk_flush || !news) m_coal = 0;
+    if (take || lk_flush || !news) m_coal = 0;
     else if (m_coal < 65535) m_coal++;
-    if (pk_fields_take || lk_flush || !active) m_refresh = 0;
+    if (take || lk_flush || !active) m_refresh = 0;
     else if (m_refresh < 65535) m_refresh++;
     due = 1'b0;
     for (int c = 0; c < CLASSES; c++) begin
@@ -300,6 +320,7 @@ module tb;
     m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) || due ||
                                     m_refresh >= lk_cfg_refresh);
     m_more = active && !lk_flush && due_left;
+    m_was_active = active;
   endtask
 
   // One cycle: drive inputs, check outputs, advance the model
@@ -340,6 +361,12 @@ module tb;
     flush_now = 1'b0;
     if (($urandom % 1000) < init_pct) want_state = (want_state == LK_ACTIVE) ? LK_INIT : LK_ACTIVE;
     lk_state = want_state;
+
+    // Link falls and stops out of ACTIVE for one cycle
+    phy_link_up = !link_down_now && !(fall_pct > 0 && ($urandom % 1000) < fall_pct);
+    if (stop_state != LK_ACTIVE) lk_state = stop_state;
+    else if (stop_pct > 0 && ($urandom % 1000) < stop_pct)
+      lk_state = ($urandom % 2) ? LK_RETRAIN : LK_FAILED;
     lk_cfg_credit_limit = want_limit;
     lk_cfg_coal_bound = want_bound;
     lk_cfg_refresh = want_refresh;
@@ -372,7 +399,8 @@ module tb;
 
     if (rst_n) begin
       check_outputs();
-      if (pk_fields_take && !lk_flush) begin
+      if (pk_fields_take && !took()) dropped++;
+      if (took() && !lk_flush) begin
         takes++;
         for (int c = 0; c < CLASSES; c++) since_sent[c]++;
         since_sent[co_cred0[14:12]] = 0;
@@ -407,6 +435,8 @@ module tb;
     send_pct     = send;
     cred_pct     = cred;
     init_pct     = init;
+    fall_pct     = 0;
+    stop_pct     = 0;
   endtask
 
   task automatic quiet();
@@ -654,6 +684,84 @@ module tb;
     want_bound   = 16'd8;
     want_refresh = 16'd64;
     end_case("several totals due together");
+
+    begin_case("header dropped at a link fall or a stop");
+    for (int k = 0; k < 6; k++) begin
+      int cls;
+      int rot;
+      logic [15:0] cred0;
+      logic [15:0] cred1;
+      logic [9:0] ack;
+      settle();
+      want_bound   = 16'd4;
+      want_refresh = 16'hFFFF;
+
+      // Leave a changed total outside entry 0, a NAK, a duplicate and an ack
+      // advance pending
+      rot = int'(co_cred0[14:12]);
+      cls = (rot + 2 + k % 5) % CLASSES;
+      release_pct = 100;
+      release_mask = 8'h01 << cls;
+      nak_pct = 1000;
+      ack_pct = 100;
+      step();
+      quiet();
+      run(6);
+      @(posedge clk);
+      #1;
+      cred0 = co_cred0;
+      cred1 = co_cred1;
+      ack = co_ack_seq;
+      if (co_cred1[14:12] != cls || !co_nak || !co_ctrl_req || !u_dut.dup_owed)
+        fail($sformatf("setup: entry 1 class %0d, NAK %0d, request %0d, duplicate %0d",
+                       co_cred1[14:12], co_nak, co_ctrl_req, u_dut.dup_owed));
+
+      // Mark a header in a cycle with the link down or the first one out of
+      // ACTIVE, which the packer drops
+      take_now = 1'b1;
+      if (k % 3 == 0) link_down_now = 1'b1;
+      else stop_state = (k % 3 == 1) ? LK_RETRAIN : LK_FAILED;
+      step();
+      take_now = 1'b0;
+      link_down_now = 1'b0;
+      stop_state = LK_ACTIVE;
+      @(posedge clk);
+      #1;
+      if (co_cred0 != cred0 || co_cred1 != cred1)
+        fail($sformatf("fields %h %h after a dropped header, expected %h %h unchanged", co_cred1,
+                       co_cred0, cred1, cred0));
+      if (!co_nak) fail("NAK cleared by a dropped header");
+      if (!u_dut.dup_owed) fail("owed ack cleared by a dropped header");
+      if (u_dut.ack_sent == ack) fail("ack marked sent by a dropped header");
+      if (!u_dut.pending[cls]) fail($sformatf("class %0d total taken by a dropped header", cls));
+      // A stop leaves ACTIVE, which withdraws the request for that cycle
+      if (k % 3 == 0 && !co_ctrl_req) fail("control request dropped after a dropped header");
+
+      // The next header that leaves takes the same fields
+      take_now = 1'b1;
+      step();
+      take_now = 1'b0;
+      @(posedge clk);
+      #1;
+      if (co_cred0[14:12] != 3'((rot + 1) % CLASSES))
+        fail($sformatf("entry 0 class %0d after the take, expected %0d", co_cred0[14:12],
+                       (rot + 1) % CLASSES));
+      if (co_nak || u_dut.dup_owed || u_dut.ack_sent != ack || u_dut.pending[cls])
+        fail("take left the NAK, the duplicate, the ack or the total pending");
+    end
+    want_bound   = 16'd8;
+    want_refresh = 16'd64;
+    end_case("header dropped at a link fall or a stop");
+
+    begin_case("random traffic with link falls and stops");
+    stimulus(50, 8'hFF, 3, 12, 5, 20, 40, 30, 2);
+    fall_pct = 40;
+    stop_pct = 20;
+    dropped  = 0;
+    run(8000);
+    $display("  %0d headers dropped", dropped);
+    if (dropped == 0) fail("no header dropped");
+    end_case("random traffic with link falls and stops");
 
     begin_case("NAK handling");
     for (int i = 0; i < 20; i++) begin

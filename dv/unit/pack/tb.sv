@@ -15,6 +15,7 @@ module tb;
   localparam logic [2:0] INIT = 3'd1;
   localparam logic [2:0] ACTIVE = 3'd2;
   localparam logic [2:0] RETRAIN = 3'd3;
+  localparam logic [2:0] FAILED = 3'd4;
   localparam int HIST = 64;
 
   logic clk = 1'b0;
@@ -244,6 +245,14 @@ module tb;
   fields_t fields_q  [$];
   fields_t fields_old[$];
 
+  // The coalescer takes the fields only with the link up and outside the
+  // first cycle that leaves ACTIVE for RETRAIN or FAILED, the cycles in
+  // which the packer drops the header it has marked
+  bit was_active;
+  bit coal_take;
+  int take_at[$];
+  int n_dropped_headers;
+
   // INIT requests committed
   typedef struct {
     logic [2:0] subtype;
@@ -323,6 +332,7 @@ module tb;
     replay_gap = 0;
     for (int s = 0; s < 1024; s++) ring[s].valid = 0;
     fields_q.delete();
+    take_at.delete();
     init_q.delete();
     beat_no = 0;
   endtask
@@ -594,7 +604,10 @@ module tb;
     now++;
     m_rd_valid = rst_n && pk_rd_valid;
     m_rd_cell = pk_rd_cell;
-    m_fields_take = rst_n && pk_fields_take;
+    coal_take = rst_n && pk_fields_take && phy_link_up &&
+        !(was_active && (lk_state == RETRAIN || lk_state == FAILED));
+    m_fields_take = coal_take;
+    was_active = rst_n && lk_state == ACTIVE;
     m_ctrl_done = rst_n && pk_ctrl_done;
     m_rpl_take = rst_n && pk_rpl_take;
     if (!rst_n) begin
@@ -653,6 +666,22 @@ module tb;
         beat_no = 0;
       end
 
+      // A take goes with a normal header leaving in the next cycle
+      if (phy_tx_valid && phy_tx_flit_start) begin
+        bit init_header;
+        init_header = phy_tx_data[27:24] == 4'd0 && phy_tx_data[23:21] != 3'd0;
+        if (take_at.size() != 0 && take_at[0] == now - 1) begin
+          check(!init_header, "INIT header left after a field take");
+          void'(take_at.pop_front());
+        end else begin
+          check(init_header, "normal header left without a field take in the cycle before");
+        end
+      end
+      while (take_at.size() != 0 && take_at[0] < now - 1) begin
+        fail($sformatf("fields taken at %0d but no header left", take_at[0]));
+        void'(take_at.pop_front());
+      end
+
       // Commit, replay take, control done
       if (pk_commit_valid) on_commit();
       else if (pk_deq_valid) begin
@@ -695,8 +724,10 @@ module tb;
         r.active = lk_ctrl_active;
         init_q.push_back(r);
       end
-      if (pk_fields_take) begin
+      if (pk_fields_take && !coal_take) n_dropped_headers++;
+      if (coal_take) begin
         fields_t fl;
+        take_at.push_back(now);
         fl.ack  = co_ack_seq;
         fl.nak  = co_nak;
         fl.cred = {co_cred1, co_cred0};
@@ -1234,6 +1265,7 @@ module tb;
     n_falls = 0;
     n_reloads = 0;
     n_stops_busy = 0;
+    n_dropped_headers = 0;
     for (int k = 0; k < 60; k++) begin
       int where;
       int down;
@@ -1270,6 +1302,9 @@ module tb;
     $display("[%0d] %0d link falls, %0d cut a flit in the packer, %0d new flits read their carry again",
              now, n_falls, n_stops_busy, n_reloads);
     check(n_stops_busy > 0 && n_reloads > 0, "link fall never cut a flit or reread a carry");
+    $display("[%0d] %0d marked headers dropped by a link fall, none of their fields taken", now,
+             n_dropped_headers);
+    check(n_dropped_headers > 0, "link fall never dropped a marked header");
 
     // Phase 9: flush with open packets and a carry
     $display("[%0d] phase 9: flush", now);
