@@ -364,7 +364,8 @@ RTL.
      - high
      - The RTL handles it as any INIT in ACTIVE, with a new flush and a
        new own tag, and the collision table now says so.
-     - No test (Known issues in the README)
+     - unit-lnk, with a CTRL.REINIT write in the same cycle, which the
+       walk ignores
    * - 27
      - Several credit totals become due within a few cycles. A flit
        carries one chosen total beside the rotating entry, so the later

@@ -667,6 +667,57 @@ the XOFF bound.
        rules, and a new backlog of the class then leaves at one beat per
        cycle.
 
+Collision cases of the link control unit test
+---------------------------------------------
+
+``make unit-lnk`` also writes CTRL.REINIT of bridge A so that the write
+takes effect in the cycle in which A uses an INIT or INIT_ACK from its
+peer. Bridge B is held in reset, and the testbench delivers that flit to A
+itself and checks that the two meet at one edge. Each case ends with the
+testbench answering A's next flit as a peer in INIT would, and A must then
+enter ACTIVE with the tag of the flit as its peer tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - INIT in ACTIVE
+     - INIT(672).
+     - One flush, TAGS.OWN grows by one, TAGS.PEER 672 with PEER_VALID,
+       IRQ_STATUS.PEER_INIT set, and A's next flit is INIT_ACK(own, 672,
+       0).
+   * - INIT_ACK with a new sender tag in ACTIVE
+     - INIT_ACK(673, own, 0).
+     - As for an INIT, with peer 673.
+   * - INIT in INIT
+     - INIT(240), 10 cycles after a first write of CTRL.REINIT.
+     - One flush, TAGS.OWN grows by one, TAGS.PEER 240 with PEER_VALID,
+       and A's next flit is INIT_ACK(own, 240, 0).
+   * - INIT_ACK in INIT that echoes the tag from before the write
+     - INIT_ACK(241, own, 0), 10 cycles after a first write of
+       CTRL.REINIT.
+     - A stays in INIT. One flush, TAGS.OWN grows by one, PEER_VALID is
+       0, and A's next flit is INIT(own).
+   * - INIT in INIT during the flush walk
+     - STATUS.FLUSH held high for 60 cycles after every flush. INIT(341).
+     - The write is ignored: no flush and the same own tag. TAGS.PEER 341
+       with PEER_VALID, and A's next flit, within 40 cycles, is
+       INIT_ACK(own, 341, 0).
+   * - INIT in ACTIVE during the flush walk
+     - As above, with A taken to ACTIVE while STATUS.FLUSH is high.
+       INIT(343).
+     - The write is ignored and the INIT is handled as in ACTIVE: one
+       flush, TAGS.OWN grows by one, TAGS.PEER 343 with PEER_VALID,
+       IRQ_STATUS.PEER_INIT set, and A's next flit is INIT_ACK(own, 343,
+       0).
+   * - INIT in FAILED
+     - A in FAILED after a retrain request with RETRAIN_LIMIT 0. INIT(344).
+     - FAILED ignores the INIT: one flush, TAGS.OWN grows by one,
+       PEER_VALID is 0, and A's next flit is INIT(own).
+
 Cover points
 ------------
 

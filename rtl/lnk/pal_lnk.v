@@ -323,6 +323,14 @@ module pal_lnk (
         ((state_next != PAL_LK_INIT) && (state_next != PAL_LK_ACTIVE));
   end
 
+  // Keep the tag of a peer INIT used in the cycle of a software re-init, so
+  // the new session answers it with INIT_ACK. In ACTIVE an INIT_ACK that
+  // starts a new session counts as an INIT.
+  wire reinit_learn;
+
+  assign reinit_learn = enter_init && reinit_now &&
+      ((lk_state == PAL_LK_INIT && got_init) || (lk_state == PAL_LK_ACTIVE && peer_new));
+
   // State, tags and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +357,7 @@ module pal_lnk (
       evt_retrain <= go_retrain;
       evt_link_down <= !phy_link_up &&
           (lk_state == PAL_LK_INIT || (lk_state == PAL_LK_ACTIVE && !retrain_pending));
-      evt_peer_init <= flush_now && !reinit_now;
+      evt_peer_init <= (lk_state == PAL_LK_ACTIVE) && peer_new;
       init_entry <= enter_init;
       // Keep data back at bring-up until the confirming INIT_ACK has been
       // requested, because the request only then wins the next boundary.
@@ -368,9 +376,9 @@ module pal_lnk (
 
       // Learn the peer's tag from any INIT or INIT_ACK seen in INIT, and from
       // the INIT that starts a flush in ACTIVE
-      if (rc_init_valid && !reinit_now &&
+      if (reinit_learn || (rc_init_valid && !reinit_now &&
           ((lk_state == PAL_LK_INIT && phy_link_up && !quiet) ||
-           (lk_state == PAL_LK_ACTIVE && peer_new))) begin
+           (lk_state == PAL_LK_ACTIVE && peer_new)))) begin
         peer_tag   <= rc_init_tag;
         peer_known <= 1'b1;
       end

@@ -164,6 +164,7 @@ module tb;
   bit count_answers = 0;
   int owed[2] = '{0, 0};
   logic [9:0] last_tag[2] = '{0, 0};
+  flit_t last_flit[2];
 
   task automatic send(input int from, input logic [2:0] subtype, input logic [9:0] tag,
                       input logic [9:0] echo, input logic active);
@@ -178,6 +179,7 @@ module tb;
     channel[from].push_back(f);
     sent_count[from]++;
     last_tag[from] = tag;
+    last_flit[from] = f;
     if (active && count_answers) begin
       check(owed[from] > 0, $sformatf(
             "side %0d sent INIT_ACK with the active bit that answers nothing", from));
@@ -297,6 +299,16 @@ module tb;
     if (rst_n[0] && state[0] == INIT && init_valid[0] && init_subtype[0] == SUB_INIT_ACK &&
         init_echo[0] == side[0].u_dut.own_tag && side[0].u_dut.periodic_due && !ctrl_req[0])
       echo_at_periodic++;
+  end
+
+  // Count flushes of side A, and edges at which side A uses a received flit
+  // together with a CTRL.REINIT write
+  int flushes_a = 0;
+  int reinit_with_flit = 0;
+
+  always @(posedge clk) begin
+    if (flush[0]) flushes_a++;
+    if (init_valid[0] && side[0].u_dut.sw_reinit) reinit_with_flit++;
   end
 
   // Deliver flits in arrival order, dropped while the far link is down
@@ -543,6 +555,68 @@ module tb;
     check(owed[0] == 0 && owed[1] == 0, $sformatf(
           "%s: answers still owed, %0d and %0d", what, owed[0], owed[1]));
     count_answers = 0;
+  endtask
+
+  // Write CTRL.REINIT of side A so that it takes effect in the cycle in
+  // which side A uses the given flit from the peer. Side B must be held in
+  // reset, so that only this flit reaches side A.
+  task automatic reinit_collision(input string what, input logic [2:0] subtype,
+                                  input logic [9:0] tag, input logic [9:0] echo,
+                                  input logic active, output logic [31:0] tags_before,
+                                  output int flush_count, output int sent_before);
+    flit_t f;
+    int collisions;
+    check(channel[1].size() == 0, $sformatf("%s: flits to side A still in flight", what));
+    read_reg(0, 12'h030, tags_before);
+    write_reg(0, 12'h008, 5'b11111);
+    collisions = reinit_with_flit;
+
+    // Deliver the flit in the cycle after the setup phase of the write
+    f.at = cycle + 1;
+    f.subtype = subtype;
+    f.tag = tag;
+    f.echo = echo;
+    f.active = active;
+    channel[1].push_back(f);
+    flush_count = flushes_a;
+    write_reg(0, 12'h000, 1);
+    wait_cycles(1);
+    sent_before = sent_count[0];
+    check(reinit_with_flit == collisions + 1, $sformatf(
+          "%s: the flit and the REINIT write were not used in one cycle", what));
+    wait_cycles(3);
+    flush_count = flushes_a - flush_count;
+  endtask
+
+  // Wait for the next flit from side A and check its content
+  task automatic expect_flit_from_a(input string what, input int sent_before, input int limit,
+                                    input logic [2:0] subtype, input logic [9:0] tag,
+                                    input logic [9:0] echo);
+    int n = 0;
+    while (sent_count[0] == sent_before && n < limit) begin
+      wait_cycles(1);
+      n++;
+    end
+    check(sent_count[0] == sent_before + 1, $sformatf(
+          "%s: side A sent %0d flits, expected one", what, sent_count[0] - sent_before));
+    check(last_flit[0].subtype == subtype && last_flit[0].tag == tag &&
+          last_flit[0].echo == echo && !last_flit[0].active, $sformatf(
+          "%s: side A sent subtype %0d tag %0d echo %0d active %0b, expected subtype %0d tag %0d echo %0d active 0",
+          what, last_flit[0].subtype, last_flit[0].tag, last_flit[0].echo, last_flit[0].active,
+          subtype, tag, echo));
+  endtask
+
+  // Answer side A's last flit as a peer in INIT would, and check that side
+  // A enters ACTIVE with the session
+  task automatic finish_handshake(input string what, input logic [9:0] peer);
+    logic [31:0] tags;
+    read_reg(0, 12'h030, tags);
+    send(1, SUB_INIT_ACK, peer, tags[9:0], 1);
+    wait_state(0, ACTIVE, DELAY + 10, what);
+    read_reg(0, 12'h030, tags);
+    check(tags[31] && tags[25:16] == peer, $sformatf("%s: TAGS %08h, expected peer %0d", what, tags,
+                                                     peer));
+    wait_cycles(10);
   endtask
 
   initial begin
@@ -1138,6 +1212,124 @@ module tb;
     end
     $display("lnk: %0d echoes arrived in the cycle of a periodic INIT", echo_at_periodic);
     check(echo_at_periodic != 0, "no echo arrived in the cycle of a periodic INIT");
+
+    // Collide peer flits with CTRL.REINIT, side B still in reset
+    $display("lnk: peer INIT and REINIT in one cycle, in ACTIVE");
+    wait_state(0, ACTIVE, 60, "before the collision in ACTIVE");
+    wait_cycles(DELAY + 10);
+    reinit_collision("INIT in ACTIVE", SUB_INIT, 10'h2A0, 0, 0, value_b, flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "INIT in ACTIVE: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h2A0, $sformatf(
+          "INIT in ACTIVE: TAGS %08h, expected own %0d and peer 672 recorded", value,
+          value_b[9:0] + 10'd1));
+    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after INIT and REINIT in ACTIVE");
+    expect_flit_from_a("INIT in ACTIVE", n, 10, SUB_INIT_ACK, value[9:0], 10'h2A0);
+    finish_handshake("after INIT and REINIT in ACTIVE", 10'h2A0);
+
+    $display("lnk: INIT_ACK with a new sender tag and REINIT in one cycle, in ACTIVE");
+    read_reg(0, 12'h030, value_b);
+    reinit_collision("new INIT_ACK in ACTIVE", SUB_INIT_ACK, 10'h2A1, value_b[9:0], 0, value_b,
+                     flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "new INIT_ACK in ACTIVE: state %0d and %0d flushes, expected INIT and one", state[0],
+          flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h2A1, $sformatf(
+          "new INIT_ACK in ACTIVE: TAGS %08h, expected own %0d and peer 673 recorded", value,
+          value_b[9:0] + 10'd1));
+    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after a new INIT_ACK and REINIT in ACTIVE");
+    expect_flit_from_a("new INIT_ACK in ACTIVE", n, 10, SUB_INIT_ACK, value[9:0], 10'h2A1);
+    finish_handshake("after a new INIT_ACK and REINIT in ACTIVE", 10'h2A1);
+
+    $display("lnk: peer INIT and REINIT in one cycle, in INIT");
+    write_reg(0, 12'h000, 1);
+    wait_cycles(10);
+    reinit_collision("INIT in INIT", SUB_INIT, 10'h0F0, 0, 0, value_b, flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "INIT in INIT: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h0F0, $sformatf(
+          "INIT in INIT: TAGS %08h, expected own %0d and peer 240 recorded", value,
+          value_b[9:0] + 10'd1));
+    expect_flit_from_a("INIT in INIT", n, 10, SUB_INIT_ACK, value[9:0], 10'h0F0);
+    finish_handshake("after INIT and REINIT in INIT", 10'h0F0);
+
+    // An INIT_ACK that echoes the tag from before the re-init must not
+    // complete the new handshake
+    $display("lnk: INIT_ACK echoing the own tag and REINIT in one cycle, in INIT");
+    write_reg(0, 12'h000, 1);
+    wait_cycles(10);
+    read_reg(0, 12'h030, value_b);
+    reinit_collision("old echo in INIT", SUB_INIT_ACK, 10'h0F1, value_b[9:0], 0, value_b, flushes,
+                     n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "old echo in INIT: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && !value[31], $sformatf(
+          "old echo in INIT: TAGS %08h, expected own %0d and no peer", value, value_b[9:0] + 10'd1));
+    expect_flit_from_a("old echo in INIT", n, 10, SUB_INIT, value[9:0], 0);
+    finish_handshake("after an old echo and REINIT in INIT", 10'h0F1);
+
+    // A REINIT write during the flush walk is ignored, and the INIT is used
+    // as without it
+    $display("lnk: peer INIT and REINIT in one cycle, in INIT during the flush walk");
+    flush_busy_cycles = 60;
+    write_reg(0, 12'h000, 1);
+    wait_cycles(10);
+    read_reg(0, 12'h004, value);
+    check(value[6], "STATUS.FLUSH low before the collision in INIT");
+    reinit_collision("INIT in INIT during a flush", SUB_INIT, 10'h155, 0, 0, value_b, flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 0, $sformatf(
+          "INIT in INIT during a flush: state %0d and %0d flushes, expected INIT and none",
+          state[0], flushes));
+    check(value[9:0] == value_b[9:0] && value[31] && value[25:16] == 10'h155, $sformatf(
+          "INIT in INIT during a flush: TAGS %08h, expected own %0d and peer 341 recorded", value,
+          value_b[9:0]));
+    expect_flit_from_a("INIT in INIT during a flush", n, 40, SUB_INIT_ACK, value[9:0], 10'h155);
+    finish_handshake("after INIT and REINIT in INIT during a flush", 10'h155);
+    wait_cycles(60);
+
+    $display("lnk: peer INIT and REINIT in one cycle, in ACTIVE during the flush walk");
+    write_reg(0, 12'h000, 1);
+    wait_cycles(10);
+    finish_handshake("before the collision in ACTIVE during a flush", 10'h156);
+    read_reg(0, 12'h004, value);
+    check(value[6] && state[0] == ACTIVE, $sformatf(
+          "STATUS %08h before the collision in ACTIVE, expected ACTIVE and FLUSH", value));
+    reinit_collision("INIT in ACTIVE during a flush", SUB_INIT, 10'h157, 0, 0, value_b, flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "INIT in ACTIVE during a flush: state %0d and %0d flushes, expected INIT and one",
+          state[0], flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h157, $sformatf(
+          "INIT in ACTIVE during a flush: TAGS %08h, expected own %0d and peer 343 recorded", value,
+          value_b[9:0] + 10'd1));
+    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after INIT in ACTIVE during a flush");
+    expect_flit_from_a("INIT in ACTIVE during a flush", n, 10, SUB_INIT_ACK, value[9:0], 10'h157);
+    finish_handshake("after INIT and REINIT in ACTIVE during a flush", 10'h157);
+    wait_cycles(60);
+    flush_busy_cycles = 0;
+    rp_flush_busy[0]  = 0;
+
+    // FAILED ignores a received INIT, so the re-init learns no peer tag
+    $display("lnk: peer INIT and REINIT in one cycle, in FAILED");
+    write_reg(0, 12'h028, 0);
+    rp_unacked[0] = 1;
+    write_reg(0, 12'h000, 2);
+    wait_state(0, FAILED, 20, "retrain past a limit of 0");
+    rp_unacked[0] = 0;
+    wait_cycles(DELAY + 10);
+    reinit_collision("INIT in FAILED", SUB_INIT, 10'h158, 0, 0, value_b, flushes, n);
+    read_reg(0, 12'h030, value);
+    check(state[0] == INIT && flushes == 1, $sformatf(
+          "INIT in FAILED: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
+    check(value[9:0] == value_b[9:0] + 10'd1 && !value[31], $sformatf(
+          "INIT in FAILED: TAGS %08h, expected own %0d and no peer", value, value_b[9:0] + 10'd1));
+    expect_flit_from_a("INIT in FAILED", n, 10, SUB_INIT, value[9:0], 0);
+    finish_handshake("after INIT and REINIT in FAILED", 10'h158);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "lnk: FAIL");
