@@ -1323,8 +1323,12 @@ order.
      - Ignored.
    * - Software re-init and retrain request
      - The re-init wins.
-   * - Peer INIT and software re-init in one cycle
-     - One flush and one new own tag. The peer tag is recorded.
+   * - Peer INIT or INIT_ACK and software re-init in one cycle, in INIT
+       or ACTIVE
+     - One flush and one new own tag. The flit is judged in INIT with the
+       new own tag, so the peer tag is recorded and the bridge answers
+       with INIT_ACK. An INIT_ACK, which echoes the old own tag, does not
+       complete the handshake.
    * - Link-up fall and retrain request
      - One retrain. The fall wins: the bridge enters RETRAIN in the next
        cycle, also while a requested stop still waits for the flit on the

@@ -323,13 +323,14 @@ module pal_lnk (
         ((state_next != PAL_LK_INIT) && (state_next != PAL_LK_ACTIVE));
   end
 
-  // Keep the tag of a peer INIT used in the cycle of a software re-init, so
-  // the new session answers it with INIT_ACK. In ACTIVE an INIT_ACK that
-  // starts a new session counts as an INIT.
+  // Keep the tag of a peer INIT or INIT_ACK used in the cycle of a software
+  // re-init, so the new session answers it with INIT_ACK. An INIT_ACK then
+  // echoes the old own tag, which the new INIT state records as a peer that
+  // knows only an older tag.
   wire reinit_learn;
 
-  assign reinit_learn = enter_init && reinit_now &&
-      ((lk_state == PAL_LK_INIT && got_init) || (lk_state == PAL_LK_ACTIVE && peer_new));
+  assign reinit_learn = enter_init && reinit_now && (got_init || got_init_ack) &&
+      ((lk_state == PAL_LK_INIT) || (lk_state == PAL_LK_ACTIVE));
 
   // State, tags and events
   always @(posedge clk or negedge rst_n) begin

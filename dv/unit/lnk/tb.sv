@@ -1257,7 +1257,7 @@ module tb;
     finish_handshake("after INIT and REINIT in INIT", 10'h0F0);
 
     // An INIT_ACK that echoes the tag from before the re-init must not
-    // complete the new handshake
+    // complete the new handshake, but its peer tag is recorded
     $display("lnk: INIT_ACK echoing the own tag and REINIT in one cycle, in INIT");
     write_reg(0, 12'h000, 1);
     wait_cycles(10);
@@ -1267,9 +1267,10 @@ module tb;
     read_reg(0, 12'h030, value);
     check(state[0] == INIT && flushes == 1, $sformatf(
           "old echo in INIT: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && !value[31], $sformatf(
-          "old echo in INIT: TAGS %08h, expected own %0d and no peer", value, value_b[9:0] + 10'd1));
-    expect_flit_from_a("old echo in INIT", n, 10, SUB_INIT, value[9:0], 0);
+    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h0F1, $sformatf(
+          "old echo in INIT: TAGS %08h, expected own %0d and peer %0d", value, value_b[9:0] + 10'd1,
+          10'h0F1));
+    expect_flit_from_a("old echo in INIT", n, 10, SUB_INIT_ACK, value[9:0], 10'h0F1);
     finish_handshake("after an old echo and REINIT in INIT", 10'h0F1);
 
     // A REINIT write during the flush walk is ignored, and the INIT is used
