@@ -699,8 +699,8 @@ enter ACTIVE with the tag of the flit as its peer tag.
    * - INIT_ACK in INIT that echoes the tag from before the write
      - INIT_ACK(241, own, 0), 10 cycles after a first write of
        CTRL.REINIT.
-     - A stays in INIT. One flush, TAGS.OWN grows by one, PEER_VALID is
-       0, and A's next flit is INIT(own).
+     - A stays in INIT. One flush, TAGS.OWN grows by one, TAGS.PEER 241
+       with PEER_VALID, and A's next flit is INIT_ACK(own, 241, 0).
    * - INIT in INIT during the flush walk
      - STATUS.FLUSH held high for 60 cycles after every flush. INIT(341).
      - The write is ignored: no flush and the same own tag. TAGS.PEER 341
