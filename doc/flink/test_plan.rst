@@ -151,6 +151,10 @@ From these the model checks:
 * INIT and INIT_ACK carry the model's tags (an INIT_ACK bound before a
   flush carries the tags from before it), and a new session starts with
   INIT or INIT_ACK ahead of its first data or control flit;
+* an INIT_ACK that the link state rules ask for leaves within 6 cycles of
+  the cycle in which the asking flit passes, unless the block leaves INIT
+  and ACTIVE first, and no INIT leaves more than 2 cycles after the model
+  has recorded a peer tag;
 * every delivered flit is the held flit at D and D stays below E, so each
   flit is delivered once and in order, and no flit that failed a check is
   delivered;
@@ -164,9 +168,11 @@ in TX_LOST, and every held flit not yet delivered counts in RX_LOST. A
 delivery that started in the flush cycle is complete and not lost. The
 units restart their numbers in the cycle after the flush, so a flit that
 passes in the flush cycle or the next is judged against the ranges of the
-old session, and one that passes in the flush cycle is dropped. A frame
-whose first beat is taken in the flush cycle is taken as the first of the
-new session.
+old session, and a data or control flit that passes in the flush cycle is
+dropped. An INIT or INIT_ACK that passes in the flush cycle is used by the
+link state after the flush, so after CTRL.REINIT the block in INIT records
+the peer tag and owes an INIT_ACK. A frame whose first beat is taken in the
+flush cycle is taken as the first of the new session.
 
 The counters are exact, except in the cases below, where the model allows
 a slack and gives it when it reports a mismatch:
@@ -402,9 +408,11 @@ Tests
        B, in 12 trials with the exact edge four times. Up to that edge B
        must take exactly one new tag. At the exact edge its first INIT or
        INIT_ACK must be INIT_ACK with its new tag, A's tag and the active
-       bit clear, within 8 cycles, and two cycles early its INIT_ACK must
-       leave within 12 cycles of the pass. After each trial both blocks
-       must be ACTIVE with the tags the model gives.
+       bit clear, within 8 cycles. When the write ends one or two cycles
+       before that edge, so that the INIT passes in the flush cycle or the
+       cycle after it, the same INIT_ACK must leave within 12 cycles of the
+       pass. After each trial both blocks must be ACTIVE with the tags the
+       model gives.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss, software re-inits, resets of
@@ -594,8 +602,8 @@ trials and in 4 of the 8 trials.
 On the RTL in this tree, ``fall_nak_ack`` and ``reinit_peer_init`` pass
 on seeds 1 to 3 under the simulator. In ``fall_nak_ack`` six falls mute
 the flit that carries the second NAK, and SNAK_SENT counts each of them.
-In ``reinit_peer_init`` B uses A's INIT in every trial in which it passes
-in the flush cycle.
+In ``reinit_peer_init`` the INIT passes in the flush cycle in two trials,
+and B's INIT_ACK leaves 3 cycles after the pass in both.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each. On the RTL in this tree seed 7 misses the

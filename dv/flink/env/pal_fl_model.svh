@@ -9,6 +9,11 @@ class fl_model;
   localparam int REPLAY_BOUND = 1200;
   localparam int TIMER_SLACK = 8;
   localparam int REPEAT_WINDOW = 256;
+  // An owed INIT_ACK takes the next boundary, at most four cycles on, and
+  // its first beat leaves two cycles later. An INIT bound at the boundary
+  // in the cycle that learns the peer tag leaves two cycles after it.
+  localparam int ANSWER_BOUND = 6;
+  localparam int INIT_SLACK = 2;
 
   fl_side side[2];
   fl_cov cov;
@@ -212,6 +217,17 @@ class fl_model;
       enter_failed(s, t);
       cov.hit(CP_FAILED_TIMEOUT);
     end
+
+    // Owed INIT_ACK, dropped when the block leaves INIT and ACTIVE
+    if (m.answer_by >= 0) begin
+      if (m.state != LK_INIT && m.state != LK_ACTIVE) m.answer_by = -1;
+      else if (t > m.answer_by) begin
+        fail(s, $sformatf("no INIT_ACK echoing peer tag %0d sent within %0d cycles of cycle %0d",
+                          m.peer, ANSWER_BOUND, m.answer_from));
+        m.answer_by = -1;
+      end
+    end
+
     if (m.state != LK_ACTIVE) begin
       // Deadlines restart when the link is back
       foreach (m.replay_due[n]) m.replay_due[n] = t + REPLAY_BOUND;
@@ -375,7 +391,6 @@ class fl_model;
     m.old_tag = m.tag;
     m.old_peer = m.peer;
     m.old_peer_valid = m.peer_valid;
-    m.maybe_peer = -1;
     m.retrains = 0;
     m.need_init_ack = 1;
     // A new peer session keeps the block ACTIVE with a renewed tag; a
@@ -390,6 +405,7 @@ class fl_model;
         m.tag   = m.tag + 1;
       end else m.state = LK_DOWN;
       m.peer_valid = m.keep_peer && m.state == LK_INIT;
+      if (!m.peer_valid) m.answer_by = -1;
       m.fresh = 0;
     end
     m.keep_peer = 0;
@@ -402,6 +418,7 @@ class fl_model;
   extern function void use_ack(int s, bit [9:0] ack, longint t, bit unsure);
   extern function void rx_data(int s, bit [9:0] seq, payload_t p, bit unsure);
   extern function void step_e(int s);
+  extern function void owe_answer(int s, longint t);
   extern function void init_rx(int s, hdr_t h, longint t);
   extern function void deliver(int s, payload_t p, longint first, longint t);
 

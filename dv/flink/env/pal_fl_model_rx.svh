@@ -29,7 +29,8 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
   // The ranges are those of the cycle before the flit passes, and the
   // units restart their numbers in the cycle after the flush, so a flit
   // that passes in the flush cycle or the next is judged against the old
-  // session. One that passes in the flush cycle is then dropped.
+  // session. A data or control flit that passes in the flush cycle is
+  // then dropped.
   j = judge(f, (t >= m.flush_cycle && t <= m.flush_cycle + 1) ? m.pre_flush : m.ranges());
   h = j.hdr;
   cov.cg_rx.sample(j.verdict, j.corr_bytes, h.ftype);
@@ -70,12 +71,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
     cov.hit(CP_HDR_ERR);
     return;
   end
-  // The specification does not say whether an INIT or INIT_ACK that passes
-  // in the flush cycle of a re-init is used, so its tag may be recorded
-  if (t == m.flush_cycle) begin
-    if (h.ftype >= PAL_FL_TYPE_INIT && m.state == LK_INIT) m.maybe_peer = h.tag;
-    return;
-  end
+  if (t == m.flush_cycle && h.ftype < PAL_FL_TYPE_INIT) return;
   if (trace)
     $display(
         "[%0d] model: %s passes type %0d seq %0d ack %0d nak %0d/%0d+%0d state %0d",
@@ -201,39 +197,57 @@ function void fl_model::step_e(int s);
   if (holes >= 3) cov.hit(CP_THREE_HOLES);
 endfunction
 
+// An INIT_ACK that the rules ask for must leave within ANSWER_BOUND cycles
+function void fl_model::owe_answer(int s, longint t);
+  if (side[s].answer_by >= 0) return;
+  side[s].answer_from = t;
+  side[s].answer_by   = t + ANSWER_BOUND;
+endfunction
+
+// An INIT or INIT_ACK that passes in a flush cycle is taken by the state
+// after the flush, as in any other cycle
 function void fl_model::init_rx(int s, hdr_t h, longint t);
   fl_side m;
   m = side[s];
   if (h.ftype == PAL_FL_TYPE_INIT) begin
     if (m.state == LK_INIT) begin
       if (m.peer_valid && m.peer == h.tag) cov.hit(CP_INIT_REPEATED);
-      m.peer = h.tag;
-      m.peer_valid = 1;
-    end else if (m.state == LK_ACTIVE) begin
-      if (m.peer_valid && m.peer == h.tag && t < m.repeat_until) cov.hit(CP_INIT_REPEATED);
-      else begin
-        // A re-init written in the same cycle makes the only flush, and the
-        // block enters INIT knowing this peer tag
-        if (reinit_pending(s, t)) m.keep_peer = 1;
-        else schedule_flush(s, t, 1);
-        m.peer = h.tag;
-        m.peer_valid = 1;
+      if (m.learn_peer(h.tag, t)) owe_answer(s, t);
+      // A re-init written in the same cycle enters INIT knowing this tag
+      if (reinit_pending(s, t)) begin
+        m.keep_peer  = 1;
+        m.peer_since = t;
+        owe_answer(s, t);
       end
+    end else if (m.state == LK_ACTIVE) begin
+      // A re-init written in the same cycle makes the only flush
+      if (reinit_pending(s, t)) begin
+        m.keep_peer  = 1;
+        m.peer_since = t;
+      end else if (m.peer_valid && m.peer == h.tag && t < m.repeat_until)
+        cov.hit(CP_INIT_REPEATED);
+      else schedule_flush(s, t, 1);
+      void'(m.learn_peer(h.tag, t));
+      owe_answer(s, t);
     end
     return;
   end
+
+  // INIT_ACK
   if (m.state == LK_INIT) begin
-    m.peer = h.tag;
-    m.peer_valid = 1;
     if (h.echo == m.tag) begin
+      void'(m.learn_peer(h.tag, t));
       m.state = LK_ACTIVE;
       m.rt_count = 0;
+      if (!h.seq[0]) owe_answer(s, t);
       if (trace) $display("[%0d] model: %s enters ACTIVE", t, names[s]);
-    end
-  end else if (m.state == LK_ACTIVE && (!m.peer_valid || h.tag != m.peer)) begin
-    schedule_flush(s, t, 1);
-    m.peer = h.tag;
-    m.peer_valid = 1;
+    end else if (m.learn_peer(h.tag, t)) owe_answer(s, t);
+  end else if (m.state == LK_ACTIVE) begin
+    if (!m.peer_valid || h.tag != m.peer) begin
+      schedule_flush(s, t, 1);
+      void'(m.learn_peer(h.tag, t));
+      owe_answer(s, t);
+    end else if (h.echo == m.tag && !h.seq[0]) owe_answer(s, t);
   end
 endfunction
 

@@ -94,14 +94,20 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
     if (m.state != LK_INIT && m.state != LK_ACTIVE)
       fail(s, $sformatf("INIT or INIT_ACK sent in link state %0d", m.state));
     if (h.tag != m.tag) fail(s, $sformatf("tag %0d sent, model tag %0d", h.tag, m.tag));
-    if (h.ftype == PAL_FL_TYPE_INIT_ACK && (!m.peer_valid || h.echo != m.peer)) begin
-      if (m.maybe_peer >= 0 && h.echo == 10'(m.maybe_peer)) begin
-        m.peer = h.echo;
-        m.peer_valid = 1;
-        m.maybe_peer = -1;
-      end else fail(s, $sformatf("INIT_ACK echoes %0d, recorded peer tag %0d", h.echo, m.peer));
-    end
     m.need_init_ack = 0;
+
+    // INIT only while the peer tag is unknown, allowing for one bound earlier
+    if (h.ftype == PAL_FL_TYPE_INIT) begin
+      if (m.peer_valid && start > m.peer_since + INIT_SLACK)
+        fail(s, $sformatf("INIT sent with peer tag %0d known since cycle %0d", m.peer,
+                          m.peer_since));
+      return;
+    end
+
+    // INIT_ACK
+    if (!m.peer_valid || h.echo != m.peer)
+      fail(s, $sformatf("INIT_ACK echoes %0d, recorded peer tag %0d", h.echo, m.peer));
+    else if (start > m.answer_from) m.answer_by = -1;
     return;
   end
   if (m.state != LK_ACTIVE && !grace && start - link_fall > 2 && start > m.fail_grace)

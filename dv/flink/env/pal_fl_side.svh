@@ -44,7 +44,9 @@ class fl_side;
   bit [9:0] peer;
   bit peer_valid;
   bit keep_peer;
-  int maybe_peer;
+  longint peer_since;
+  longint answer_from;
+  longint answer_by;
   bit [9:0] old_tag;
   bit [9:0] old_peer;
   bit old_peer_valid;
@@ -149,7 +151,9 @@ class fl_side;
     peer = 0;
     peer_valid = 0;
     keep_peer = 0;
-    maybe_peer = -1;
+    peer_since = -1;
+    answer_from = -1;
+    answer_by = -1;
     old_tag = 0;
     old_peer = 0;
     old_peer_valid = 0;
@@ -173,6 +177,16 @@ class fl_side;
       slack_lo[i] = 0;
       slack_hi[i] = 0;
     end
+  endfunction
+
+  // Record a peer tag and tell whether it is new or changed
+  function bit learn_peer(bit [9:0] peer_tag, longint cycle);
+    bit changed;
+    changed = !peer_valid || peer != peer_tag;
+    if (changed) peer_since = cycle;
+    peer = peer_tag;
+    peer_valid = 1;
+    return changed;
   endfunction
 
   function longint unacked();

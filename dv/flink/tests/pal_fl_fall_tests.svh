@@ -310,9 +310,8 @@ class fl_test_reinit_peer_init extends fl_test;
              got_first ? first.hdr.tag : 0, got_first ? first.start : 0, answer);
 
     // Check for one new tag and an INIT_ACK at the next boundary, well
-    // before A's next INIT. An INIT that passes in the flush cycle may be
-    // used or dropped, so that trial checks the tag alone.
-    if (offset == 0 || offset == -2) begin
+    // before A's next INIT
+    if (offset <= 0) begin
       bound = offset == 0 ? write + 8 : pass + 12;
       if (!got_reply || reply.hdr.tag != tag_b + 10'd1 || reply.hdr.echo != tag_a ||
           reply.hdr.seq[0] != 1'b0 || reply.start > bound)
@@ -325,9 +324,6 @@ class fl_test_reinit_peer_init extends fl_test;
                                     first.hdr.tag, first.start));
       if (offset == 0) exact++;
     end
-    if (offset == -1)
-      $display("%s: the INIT that passed in the flush cycle was %s", label,
-               got_reply && reply.start <= pass + 12 ? "used" : "dropped");
 
     // Check that both ends are back in one session with the model's tags
     env.wait_both_active();
