@@ -24,6 +24,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
   judge_t j;
   hdr_t h;
   bit unsure;
+  longint e_before;
   m = side[s];
   if (m.in_reset) return;
   // The ranges are those of the cycle before the flit passes, and the
@@ -117,6 +118,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
     go_back(s, t, 1);
   end
 
+  e_before = m.e_abs;
   if (h.ftype == PAL_FL_TYPE_DATA) rx_data(s, h.seq, j.fixed[PAL_FL_PAYLOAD_BYTES*8-1:0], unsure);
   else begin
     longint a;
@@ -124,6 +126,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
     if (a > m.h_abs) m.h_abs = a;
   end
   step_e(s);
+  if (m.e_abs != e_before) m.ack_moved(t + 1);
 endfunction
 
 // An ack the block may not have used is not taken as a bound for replays
@@ -239,6 +242,7 @@ endfunction
 
 function void fl_model::deliver(int s, payload_t p, longint first, longint t);
   fl_side m;
+  longint e_before;
   m = side[s];
   if (m.in_reset) return;
   // A flit whose delivery started as the flush took effect was counted lost
@@ -256,5 +260,7 @@ function void fl_model::deliver(int s, payload_t p, longint first, longint t);
     fail(s, $sformatf("delivered flit %0d out of order or corrupted", m.d_abs));
   m.store.delete(m.d_abs);
   m.d_abs++;
+  e_before = m.e_abs;
   step_e(s);
+  if (m.e_abs != e_before) m.ack_moved(t + 1);
 endfunction

@@ -134,7 +134,7 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
     room  = (rx.e_abs[9:0] - 10'd1 - m.last_ack_sent) & 10'h3FF;
     if (moved > room)
       fail(s, $sformatf("ack %0d sent, last %0d, E %0d", h.ack, m.last_ack_sent, rx.e_abs[9:0]));
-    m.last_ack_sent = h.ack;
+    m.ack_left(h.ack, start);
   end
   if (h.nak == PAL_FL_NAK_SEL) begin
     int lead;

@@ -71,6 +71,8 @@ class fl_side;
   longint next_abs;
   longint oldest_abs;
   bit [9:0] last_ack_sent;
+  longint ack_since;
+  longint ack_moves[$];
   bit frame_open;
   bit frame_flushed;
   longint rt_count;
@@ -130,6 +132,8 @@ class fl_side;
     oldest_cycle.delete();
     oldest_value.delete();
     last_ack_sent = 10'h3FF;
+    ack_since = -1;
+    ack_moves.delete();
     rt_count = 0;
     rewinds = 0;
     e_abs = 0;
@@ -173,6 +177,30 @@ class fl_side;
       slack_lo[i] = 0;
       slack_hi[i] = 0;
     end
+  endfunction
+
+  // E moved, so that the ack reads its new value from cycle c on. The ack
+  // is pending from the first such cycle in which it differs from the ack
+  // of the last data or control flit that left.
+  function void ack_moved(longint c);
+    ack_moves.push_back(c);
+    if (ack_moves.size() > 16) void'(ack_moves.pop_front());
+    if (ack_since < 0 && e_abs[9:0] - 10'd1 != last_ack_sent) ack_since = c;
+  endfunction
+
+  // A data or control flit with ack a left from cycle start. It was bound
+  // two cycles earlier with the ack of the cycle before that, so a move
+  // from start - 2 on is still pending.
+  function void ack_left(bit [9:0] a, longint start);
+    last_ack_sent = a;
+    ack_since = -1;
+    if (e_abs[9:0] - 10'd1 == a) return;
+    foreach (ack_moves[i])
+    if (ack_moves[i] >= start - 2) begin
+      ack_since = ack_moves[i];
+      return;
+    end
+    ack_since = start - 2;
   endfunction
 
   function longint unacked();
