@@ -124,6 +124,11 @@ and ``next``, the receiver's E, D and H and the flits it holds, the
 failed-replay and retrain counts, the replay timer, the interrupt status
 and the expected value of every counter.
 
+The model also notes, for each block, the cycle c0 from which its ack has
+differed from the ack of the last data or control flit that left on the
+wire, as the flit boundary rule defines it. A flit that a link fall mutes
+never leaves, so it does not clear c0.
+
 It is driven by what the monitors see: first beats, whole and discarded
 frames, flits at each transmit port, whole and cut flits at each receive
 port, deliveries, APB writes, link edges and retrain requests. Each
@@ -395,6 +400,27 @@ Tests
        after link-up. When E had moved past the last ack sent before the
        fall, the first flit after link-up must carry a newer ack. REPLAYED
        must grow as the model gives, without its slack for a fall.
+   * - ``fall_ack_muted``
+     - A sends data and B, idle with ACK_BOUND at 20 and REFRESH at 200,
+       acks it in control flits alone. In each of 17 trials A sends one
+       flit, and the delay from its last beat at B to B's control flit that
+       acks it is measured. Three more flits follow, and the link falls for
+       1, 2 or 3 cycles, placed against the start S that the same delay
+       gives for B's control flit that acks them. A fall first sampled at
+       S - 2 or S - 1 (eight trials) mutes that flit, and no flit of B may
+       start on the wire until two cycles after link-up. A muted flit cannot be seen, so
+       its boundary is inferred from the delay, which the falls from S on
+       confirm on the wire. After a muted flit, and after falls at S - 8,
+       S - 5 and S - 3, the ack stays pending from the cycle c0 that the
+       model gives. B's first flit after link-up must then carry it (or a
+       later ack), no earlier than c0 + ACK_BOUND and by c0 + ACK_BOUND + 4
+       or 12 cycles after link-up, whichever is later. For falls at S,
+       S + 1, S + 3, S + 20 and S + 70 the flit leaves at S and the ack
+       counts as carried, so B's next flit must start from REFRESH to
+       REFRESH + 4 cycles after link-up. A's TX_SEQ must show the ack used
+       once that flit has passed at A. A's REPLAYED and B's DUP must each
+       grow by 3, the go-back of the three flits, or by 0 when A used the
+       ack before the fall (S + 70).
    * - ``reinit_peer_init``
      - Both directions at 60% load. A writes CTRL.REINIT, and B's own
        CTRL.REINIT is placed so that its access phase ends from 2 cycles
@@ -575,8 +601,9 @@ of its 80 measurements: a new flit leaves 1 or 3 cycles after link-up,
 and the go-back follows 4 cycles later, at 5 or 7. The first flit of the
 go-back is within 8 cycles in every retrain.
 
-On the RTL in this tree, ``make flink-test JOBS=2`` passed all 67 runs:
-every unit test on its seeds, the top-level tests on seed 1 and
+On the RTL in this tree, ``make flink-test JOBS=2`` passed all 67 runs
+of the tests other than ``fall_ack_muted``: every unit test on its
+seeds, the top-level tests on seed 1 and
 ``random`` on seeds 1 to 4. It took 8 minutes of wall time beside a
 layout run, and the seed 1 runs reached all 42 cover points. The
 top-level tests also passed on seeds 2 to 5, and ``random`` on seeds 5 to
@@ -596,6 +623,13 @@ on seeds 1 to 3 under the simulator. In ``fall_nak_ack`` six falls mute
 the flit that carries the second NAK, and SNAK_SENT counts each of them.
 In ``reinit_peer_init`` B uses A's INIT in every trial in which it passes
 in the flush cycle.
+
+On the RTL in this tree, ``fall_ack_muted`` fails on seeds 1 to 3 in 12
+of its 17 trials. After each of the eight falls that mute the control
+flit, B's first flit after link-up leaves 201 cycles after link-up, with
+REFRESH. After each of the four falls before the boundary it leaves 21
+cycles after link-up, later than its bound. The five trials in which the
+flit left pass, with B's next flit 201 cycles after link-up.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each. On the RTL in this tree seed 7 misses the

@@ -15,13 +15,6 @@ class fl_test_fall_nak_ack extends fl_test_linkup;
     env.cfg.set_defaults();
   endfunction
 
-  // Index of the first flit of port s that starts at or after cycle c
-  function int first_from(int s, longint c);
-    for (int i = env.phy.sent[s].size() - 1; i >= 0; i--)
-    if (env.phy.sent[s][i].start < c) return i + 1;
-    return 0;
-  endfunction
-
   // Whether port s started a data or control flit in cycle c
   function bit sent_at(int s, longint c);
     for (int i = 0; i < env.phy.sent[s].size(); i++)
@@ -351,5 +344,238 @@ class fl_test_reinit_peer_init extends fl_test;
     foreach (offsets[i]) trial(offsets[i]);
     env.drain();
     if (exact == 0) env.model.fail(1, "no re-init met the INIT in its cycle, so the case was not reached");
+  endtask
+endclass
+
+// A link fall mutes the only control flit that carries B's new ack
+class fl_test_fall_ack_muted extends fl_test_linkup;
+  localparam int GAP = 40;
+  localparam int UP_BOUND = 12;
+  int offsets[$];
+  int lengths[$];
+  int muted;
+  int missed;
+  int carried;
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+    offsets = '{-2, -1, -2, -1, -2, -1, -8, -5, -3, -3, 0, 1, 3, 20, 70, -1, -2};
+    lengths = '{1, 1, 2, 2, 3, 3, 3, 1, 3, 1, 1, 2, 3, 2, 1, 1, 3};
+  endfunction
+
+  // B sends no data, so its acks reach A in control flits alone
+  virtual function void configure();
+    env.cfg.set_defaults();
+    env.cfg.load_pct = '{0, 0};
+    env.cfg.ack_bound = 20;
+    env.cfg.refresh = 200;
+  endfunction
+
+  // Start of the next control flit that B sends with this ack, or -1
+  task wait_ack_flit(bit [9:0] ack, int max_cycles, output longint start);
+    start = -1;
+    for (int n = 0; n < max_cycles && start < 0; n++) begin
+      env.cycles(1);
+      if (env.phy.tx_hdr_cycle[1] == env.cycle && env.phy.tx_hdr[1].ftype == PAL_FL_TYPE_CTRL &&
+          env.phy.tx_hdr[1].ack == ack)
+        start = env.phy.tx_hdr_start[1];
+    end
+  endtask
+
+  // Index of B's first data or control flit that starts after cycle c, or
+  // -1 when none has started by max_cycles from now
+  task wait_b_flit(longint c, int max_cycles, output int index);
+    for (int n = 0; n <= max_cycles; n++) begin
+      index = first_from(1, c + 1);
+      for (; index < env.phy.sent[1].size(); index++)
+      if (env.phy.sent[1][index].hdr.ftype <= PAL_FL_TYPE_CTRL) return;
+      env.cycles(1);
+    end
+    index = -1;
+  endtask
+
+  task read_counter(int s, int i, output longint value);
+    bit [31:0] v;
+    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * i), v);
+    value = v;
+  endtask
+
+  // A sends one flit, and the delay from its last beat at B to the start of
+  // B's control flit that acks it is measured. Three more flits follow gap
+  // cycles later, and B's control flit for them is due the same delay after
+  // the first one's last beat. The link falls offset cycles from that start.
+  task trial(int offset, int length, int gap);
+    string label;
+    string kind;
+    longint base;
+    longint lead_last;
+    longint lead_start;
+    longint delay;
+    longint last;
+    longint predicted;
+    longint fall;
+    longint up_before;
+    longint up;
+    longint since;
+    longint low;
+    longint high;
+    longint arrived;
+    longint dup[2];
+    longint replayed[2];
+    longint resent;
+    bit [9:0] ack;
+    bit [31:0] tx_seq;
+    bit pending;
+    bit used_before;
+    int index;
+    sent_t first;
+    label = $sformatf("fall at S %s %0d for %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset,
+                      length);
+
+    // Time B's ack of a single flit
+    wait_quiet(0, 3000);
+    read_counter(1, PAL_FL_CNT_DUP, dup[0]);
+    read_counter(0, PAL_FL_CNT_REPLAYED, replayed[0]);
+    base = env.model.side[0].next_abs;
+    env.drv[0].push(good_frame());
+    wait_data(1, 1, int'(base % 1024), 200, lead_last);
+    wait_ack_flit(10'(base), 200, lead_start);
+    if (lead_last < 0 || lead_start < 0) begin
+      env.model.fail(1, $sformatf("%s: B sent no control flit acking flit %0d, so the case was not reached",
+                                  label, base % 1024));
+      return;
+    end
+    index = first_from(1, lead_start) - 1;
+    if (index >= 0 && env.phy.sent[1][index].start > lead_start - 8) begin
+      env.model.fail(1, $sformatf("%s: B's flit at %0d may have delayed its ack at %0d, so the delay is unsure",
+                                  label, env.phy.sent[1][index].start, lead_start));
+      return;
+    end
+    delay = lead_start - lead_last;
+
+    // Send three flits and place the fall against B's next control flit
+    while (env.cycle < lead_start + gap) env.cycles(1);
+    for (int k = 0; k < 3; k++) env.drv[0].push(good_frame());
+    wait_data(1, 1, int'((base + 1) % 1024), 200, last);
+    predicted = last + delay;
+    fall = predicted + offset;
+    if (last < 0 || env.cycle > fall - 2) begin
+      env.model.fail(1, $sformatf("%s: flit %0d reached B at %0d, too late for a fall at %0d", label,
+                                  (base + 1) % 1024, last, fall));
+      return;
+    end
+    while (env.cycle < fall - 2) env.cycles(1);
+    up_before = env.phy.linkup_cycle;
+    env.phy.link_drop(length);
+
+    // Note B's ack, the cycle since which it waits for a flit and whether
+    // A has used it, all at the edge that samples the fall
+    while (env.model.model_time <= fall) env.cycles(1);
+    ack = 10'(env.model.side[1].e_abs - 1);
+    since = env.model.side[1].ack_since;
+    used_before = env.model.side[0].oldest_abs == base + 4;
+    wait_link_up(up_before, 200, up);
+    low = env.phy.linkdown_cycle;
+    if (low != fall || up != fall + length) begin
+      env.model.fail(1, $sformatf("%s: link low from %0d to link-up at %0d, expected %0d to %0d", label,
+                                  low, up, fall, fall + length));
+      return;
+    end
+    if (ack != 10'(base + 3))
+      env.model.fail(1, $sformatf("%s: the model gives B's ack at the fall as %0d, expected %0d", label,
+                                  ack, 10'(base + 3)));
+
+    // Classify the fall. A fall sampled in the cycle of the boundary or the
+    // next mutes the flit, an earlier one comes before the boundary, and
+    // from the cycle of the first beat on the flit has left.
+    pending = offset < 0;
+    if (offset < -2) kind = "before the boundary";
+    else if (offset < 0) kind = "flit muted";
+    else if (used_before) kind = "flit left and used by A";
+    else kind = "flit left and lost on the wire";
+
+    // Check on the wire that a muted or unbound flit shows no beat, and
+    // that one that left started at S
+    index = first_from(1, lead_start + 1);
+    if (pending) begin
+      for (int i = index; i < env.phy.sent[1].size(); i++)
+      if (env.phy.sent[1][i].start <= up + 2)
+        env.model.fail(1, $sformatf("%s: B started a flit at %0d, by two cycles after link-up at %0d",
+                                    label, env.phy.sent[1][i].start, up));
+      if (since < 0 || predicted < since + env.cfg.ack_bound || predicted > since + env.cfg.ack_bound + 4)
+        env.model.fail(1, $sformatf("%s: the measured flit start %0d does not fit an ack pending since %0d",
+                                    label, predicted, since));
+    end else begin
+      if (index >= env.phy.sent[1].size() || env.phy.sent[1][index].start != predicted ||
+          env.phy.sent[1][index].hdr.ftype != PAL_FL_TYPE_CTRL || env.phy.sent[1][index].hdr.ack != ack)
+        env.model.fail(1, $sformatf("%s: B's control flit with ack %0d did not start at %0d, so the case was not reached",
+                                    label, ack, predicted));
+      if (since >= 0)
+        env.model.fail(1, $sformatf("%s: the model gives B's ack as pending since %0d after its flit left",
+                                    label, since));
+    end
+
+    // Expect a pending ack at the first boundary after link-up, or with
+    // ACK_BOUND when that ends later, and a carried one with REFRESH
+    if (pending) begin
+      low  = since + env.cfg.ack_bound > up + 3 ? since + env.cfg.ack_bound : up + 3;
+      high = since + env.cfg.ack_bound + 4 > up + UP_BOUND ? since + env.cfg.ack_bound + 4 : up + UP_BOUND;
+    end else begin
+      low  = up + env.cfg.refresh;
+      high = up + env.cfg.refresh + 4;
+    end
+    wait_b_flit(fall, int'(up + env.cfg.refresh + 40 - env.cycle), index);
+    if (index < 0) begin
+      env.model.fail(1, $sformatf("%s: B sent no flit after link-up at %0d, expected one from %0d to %0d",
+                                  label, up, low, high));
+      return;
+    end
+    first = env.phy.sent[1][index];
+    $display("%s: %s, B acks %0d pending since %0d, flit due at %0d (%0d after the last beat), link low %0d to %0d, first flit of B at %0d with ack %0d, expected %0d to %0d",
+             label, kind, ack, since, predicted, delay, fall, up, first.start, first.hdr.ack, low, high);
+    if (first.start < low || first.start > high)
+      env.model.fail(1, $sformatf("%s (%s): B's first flit after link-up at %0d started at %0d, expected from %0d to %0d",
+                                  label, kind, up, first.start, low, high));
+    if (((first.hdr.ack - ack) & 10'h3FF) >= PAL_FL_RX_SPAN)
+      env.model.fail(1, $sformatf("%s (%s): B's first flit after link-up acks %0d, expected %0d or later",
+                                  label, kind, first.hdr.ack, ack));
+
+    // Check that A uses the ack once that flit has passed
+    arrived = -1;
+    for (int n = 0; n < 200 && arrived < 0; n++) begin
+      env.cycles(1);
+      if (env.phy.rx_hdr_cycle[0] == env.cycle && env.phy.rx_hdr[0].ftype <= PAL_FL_TYPE_CTRL &&
+          env.cycle > first.start + 3 && env.phy.rx_hdr[0].ack == first.hdr.ack)
+        arrived = env.cycle;
+    end
+    env.cycles(fl_model::PASS_DELAY + 2);
+    env.apb[0].read(PAL_FL_REG_TX_SEQ, tx_seq);
+    if (arrived < 0 || tx_seq[9:0] != 10'(base + 4) || tx_seq[25:16] != 10'(base + 4))
+      env.model.fail(0, $sformatf("%s (%s): TX_SEQ.OLDEST %0d NEXT %0d after B's flit of %0d reached A at %0d, expected %0d for both",
+                                  label, kind, tx_seq[9:0], tx_seq[25:16], first.start, arrived,
+                                  10'(base + 4)));
+
+    // Check that A went back over its three flits and B dropped them,
+    // unless A had the ack before the fall
+    read_counter(1, PAL_FL_CNT_DUP, dup[1]);
+    read_counter(0, PAL_FL_CNT_REPLAYED, replayed[1]);
+    resent = used_before ? 0 : 3;
+    if (dup[1] - dup[0] != resent || replayed[1] - replayed[0] != resent)
+      env.model.fail(1, $sformatf("%s (%s): A's REPLAYED grew by %0d and B's DUP by %0d, expected %0d each",
+                                  label, kind, replayed[1] - replayed[0], dup[1] - dup[0], resent));
+    if (offset == -2 || offset == -1) muted++;
+    else if (pending) missed++;
+    else carried++;
+  endtask
+
+  virtual task body();
+    run_for(300);
+    env.drain();
+    env.progress("link falls of 1 to 3 cycles around B's control flit that acks three flits of A");
+    foreach (offsets[i]) trial(offsets[i], lengths[i], GAP + i);
+    env.progress($sformatf("%0d falls muted the control flit, %0d came before its boundary, %0d after it left",
+                           muted, missed, carried));
+    if (muted == 0) env.model.fail(1, "no fall muted the control flit, so the case was not reached");
+    env.drain();
   endtask
 endclass

@@ -30,6 +30,13 @@ class fl_test_linkup extends fl_test;
     end
   endtask
 
+  // Index of the first flit of port s that starts at or after cycle c
+  function int first_from(int s, longint c);
+    for (int i = env.phy.sent[s].size() - 1; i >= 0; i--)
+    if (env.phy.sent[s][i].start < c) return i + 1;
+    return 0;
+  endfunction
+
   task wait_link_up(longint last_up, int max_cycles, output longint up);
     for (int n = 0; env.phy.linkup_cycle == last_up && n < max_cycles; n++) env.cycles(1);
     up = env.phy.linkup_cycle;

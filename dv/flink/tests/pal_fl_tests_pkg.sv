@@ -146,6 +146,10 @@ package pal_fl_tests_pkg;
         fl_test_fall_nak_ack t = new(env, name);
         return t;
       end
+      "fall_ack_muted": begin
+        fl_test_fall_ack_muted t = new(env, name);
+        return t;
+      end
       "reinit_peer_init": begin
         fl_test_reinit_peer_init t = new(env, name);
         return t;
