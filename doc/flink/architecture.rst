@@ -1019,9 +1019,13 @@ flit passes. An ack that passed in ACTIVE in the cycle a retrain starts,
 or in the cycle before, must still clear STATUS.RETRAINS before the
 retrain counts and before RETRAIN_LIMIT is judged. Link control therefore
 compares ``fd_rx_ack`` with ``fr_oldest`` - 1 of a passing data or control
-flit itself and keeps the result for one cycle. Progress reported in
-RETRAIN was counted at the start, so it clears the count only when it
-leaves nothing unacked.
+flit itself and keeps the result and the ack for one cycle. Whether
+anything is left unacked is judged from that ack against ``fr_next_tx`` - 1
+rather than from ``fr_unacked``, which does not hold the ack yet. The
+retrain start marks the report of an ack it has counted, and the marked
+report neither clears the count nor counts as progress again. A training
+of one cycle returns the block to ACTIVE before that report arrives, so
+the mark, not the state, tells it apart.
 
 The flush is held in five registers that load the same next-state value
 in the same cycle: one for the register block and one for each unit that

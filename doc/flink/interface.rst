@@ -1319,8 +1319,10 @@ follows. Where the order is free, a test must accept either order.
        tag when the link falls, so it sends a new INIT after the retrain.
    * - Ack progress and the start of a retrain, from a flit that passes
        in the cycle that starts the retrain or in the cycle before
-     - The ack clears STATUS.RETRAINS first, and the retrain then counts
-       one.
+     - The ack is applied first and clears STATUS.RETRAINS. The retrain
+       then counts one, or leaves zero when the ack releases every
+       transmitted flit, and RETRAIN_LIMIT is judged on that count. A
+       retrain after this one counts on from it.
    * - A data or control flit that passes in the cycle whose edge leaves
        ACTIVE
      - The flit is used.

@@ -244,23 +244,41 @@ module pal_fl_lnk (
   // flits pass at least four cycles apart.
   wire rx_flow;
   wire ack_moves;
+  wire ack_moved;
   reg  ack_moves_s1;
-  wire progress_due;
+  reg  [PAL_FL_SEQ_W-1:0] rx_ack_s1;
 
   assign rx_flow = fd_rx_valid && fk_active && !fk_flush &&
       ((fd_rx_type == PAL_FL_TYPE_DATA) || (fd_rx_type == PAL_FL_TYPE_CTRL));
   assign ack_moves = rx_flow && (fd_rx_ack != fr_oldest - SEQ_ONE);
-  assign progress_due = fr_ack_progress || (ack_moves_s1 && !fk_flush) || ack_moves;
+  assign ack_moved = ack_moves_s1 && !fk_flush;
 
-  // Retrain count and limit. Ack progress up to the cycle of a retrain
-  // clears the count first, so that retrain counts one.
-  wire unacked_any;
+  // A retrain start counts such an ack itself. Its report, one or two
+  // cycles later, can then find the block back in ACTIVE after a short
+  // training, so it is masked rather than clearing the count again.
+  reg  [1:0] progress_counted;
+  wire progress_new;
+  wire progress_due;
+
+  assign progress_new = fr_ack_progress && !progress_counted[0];
+  assign progress_due = progress_new || ack_moved || ack_moves;
+
+  // Flits left unacked once the passing ack is applied
+  wire [PAL_FL_SEQ_W-1:0] last_tx;
+  wire acks_all;
+  wire unacked_left;
+
+  assign last_tx = fr_next_tx - SEQ_ONE;
+  assign acks_all = (ack_moves && (fd_rx_ack == last_tx)) ||
+      (ack_moved && (rx_ack_s1 == last_tx));
+  assign unacked_left = (fr_unacked != {PAL_FL_WINDOW_W{1'b0}}) && !acks_all;
+
+  // Retrain count and limit, after the ack of the same cycles
   wire [PAL_FL_THRESH_W:0] retrains_inc;
   wire over_limit;
 
-  assign unacked_any = fr_unacked != {PAL_FL_WINDOW_W{1'b0}};
   assign retrains_inc = {1'b0, retrains} + 1'b1;
-  assign over_limit = unacked_any && (progress_due ? (cfg_retrain_limit == {PAL_FL_THRESH_W{1'b0}})
+  assign over_limit = unacked_left && (progress_due ? (cfg_retrain_limit == {PAL_FL_THRESH_W{1'b0}})
       : (retrains_inc > {1'b0, cfg_retrain_limit}));
 
   // Next-state decisions
@@ -501,6 +519,8 @@ module pal_fl_lnk (
     if (!rst_n) begin
       drain_left <= {DRAIN_W{1'b0}};
       ack_moves_s1 <= 1'b0;
+      rx_ack_s1 <= {PAL_FL_SEQ_W{1'b0}};
+      progress_counted <= 2'b00;
       link_seen_down <= 1'b0;
       retrain_timer <= {PAL_FL_RETRAIN_TIMER_W{1'b0}};
       retrains <= {PAL_FL_THRESH_W{1'b0}};
@@ -510,6 +530,7 @@ module pal_fl_lnk (
       else if (drain_left != {DRAIN_W{1'b0}}) drain_left <= drain_left - 1'b1;
 
       ack_moves_s1 <= ack_moves;
+      if (fd_rx_valid) rx_ack_s1 <= fd_rx_ack;
 
       if (go_retrain) link_seen_down <= !phy_link_up;
       else if (state_next != PAL_FL_LK_RETRAIN) link_seen_down <= 1'b0;
@@ -518,15 +539,16 @@ module pal_fl_lnk (
       if (go_retrain) retrain_timer <= {PAL_FL_RETRAIN_TIMER_W{1'b0}};
       else if (fk_state == PAL_FL_LK_RETRAIN) retrain_timer <= retrain_timer + 1'b1;
 
-      // Progress reported in RETRAIN was counted when the retrain started.
-      // It clears the count only when it leaves nothing unacked.
+      // Mark the reports of an ack counted at a retrain start
+      if (go_retrain) progress_counted <= {ack_moves, ack_moved};
+      else progress_counted <= {1'b0, progress_counted[1]};
+
       if (flush_now) retrains <= {PAL_FL_THRESH_W{1'b0}};
       else if (go_retrain) begin
-        if (!unacked_any) retrains <= {PAL_FL_THRESH_W{1'b0}};
+        if (!unacked_left) retrains <= {PAL_FL_THRESH_W{1'b0}};
         else if (progress_due) retrains <= {{(PAL_FL_THRESH_W - 1) {1'b0}}, 1'b1};
         else if (retrains != COUNT_MAX) retrains <= retrains_inc[PAL_FL_THRESH_W-1:0];
-      end else if (fr_ack_progress && ((fk_state != PAL_FL_LK_RETRAIN) || !unacked_any))
-        retrains <= {PAL_FL_THRESH_W{1'b0}};
+      end else if (progress_new) retrains <= {PAL_FL_THRESH_W{1'b0}};
 
       if ((fk_state == PAL_FL_LK_RETRAIN) && (state_next == PAL_FL_LK_RETRAIN) &&
           (drain_left == DRAIN_LAST) && phy_link_up && !link_seen_down && !phy_retrain_ack)

@@ -193,6 +193,7 @@ module tb;
     bit       ack_progress;
     bit [9:0] rx_ack;
     bit [9:0] oldest;
+    bit [9:0] next;
     int       unacked;
     bit       sw_reinit;
     bit       sw_retrain;
@@ -223,6 +224,10 @@ module tb;
     // A data or control flit passed in ACTIVE last cycle with an ack that
     // moves oldest, which the replay controller reports a cycle later
     bit ack_moved;
+    bit [9:0] moved_ack;
+    // Reports still to come of an ack that a retrain start has counted,
+    // bit 0 for the next cycle
+    bit [1:0] counted;
     // Pulses of the current cycle
     bit flush;
     bit linkup;
@@ -261,6 +266,8 @@ module tb;
       req = 0;
       retrains = 0;
       ack_moved = 0;
+      moved_ack = 0;
+      counted = 0;
       flush = 0;
       linkup = 0;
       retrain_start = 0;
@@ -294,17 +301,18 @@ module tb;
     endfunction
 
     // Ack progress of a flit that passed in ACTIVE up to the cycle of the
-    // retrain clears the count first, so the retrain counts one
-    function void start_retrain(lnk_in_t in, bit link_lost, bit progress);
+    // retrain is applied first. It clears the count, and the retrain and
+    // the limit then see only the flits that the ack leaves unacked.
+    function void start_retrain(lnk_in_t in, bit link_lost, bit progress, int left);
       int base = progress ? 0 : retrains;
-      if (in.unacked != 0 && base + 1 > in.limit) begin
+      if (left != 0 && base + 1 > in.limit) begin
         state = FAILED;
         failed_evt = 1;
         return;
       end
       state = RETRAIN;
       retrain_start = 1;
-      retrains = (in.unacked == 0) ? 0 : (base == 255 ? 255 : base + 1);
+      retrains = (left == 0) ? 0 : (base == 255 ? 255 : base + 1);
       in_retrain = 0;
       seen_down = link_lost;
       link_stayed = !link_lost;
@@ -322,9 +330,16 @@ module tb;
       bit flow = in.rx_valid && (in.rx_type == T_DATA || in.rx_type == T_CTRL) && state == ACTIVE
           && !flush;
       bit moves = flow && in.rx_ack != in.oldest - 10'd1;
-      bit progress = in.ack_progress || (ack_moved && !flush) || moves;
+      bit moved_before = ack_moved && !flush;
+      bit reported = in.ack_progress && !counted[0];
+      bit progress = reported || moved_before || moves;
+      int left = in.unacked;
+      if (in.unacked != 0 && moves) left = 10'(in.next - in.rx_ack - 10'd1);
+      else if (in.unacked != 0 && moved_before) left = 10'(in.next - moved_ack - 10'd1);
       now++;
+      counted = {1'b0, counted[1]};
       ack_moved = moves;
+      moved_ack = in.rx_ack;
       flush = 0;
       linkup = 0;
       retrain_start = 0;
@@ -335,8 +350,7 @@ module tb;
         hold_left--;
       end
       if (repeat_left > 0) repeat_left--;
-      // Progress reported in RETRAIN was counted at its start
-      if (in.ack_progress && (prev != RETRAIN || in.unacked == 0)) retrains = 0;
+      if (reported) retrains = 0;
 
       if (in.sw_reinit) begin
         flush = 1;
@@ -382,7 +396,8 @@ module tb;
           end
           ACTIVE: begin
             if (!in.link_up) begin
-              start_retrain(in, 1, progress);
+              start_retrain(in, 1, progress, left);
+              if (state == RETRAIN) counted = {moves, moved_before};
             end else if ((rx_init && !(tag_known && repeat_left > 0)) || (rx_ack && !tag_known)) begin
               flush = 1;
               flushes++;
@@ -400,7 +415,8 @@ module tb;
               end
               if (in.retrain_req || in.sw_retrain) begin
                 retrain_asked = 1;
-                start_retrain(in, 0, progress);
+                start_retrain(in, 0, progress, left);
+                if (state == RETRAIN) counted = {moves, moved_before};
               end
             end
           end
@@ -587,6 +603,7 @@ module tb;
       in.ack_progress = fr_ack_progress;
       in.rx_ack = fd_rx_ack;
       in.oldest = fr_oldest;
+      in.next = fr_next_tx;
       in.unacked = fr_unacked;
       in.sw_reinit = wr && paddr == A_CTRL && pwdata[0];
       in.sw_retrain = wr && paddr == A_CTRL && pwdata[1];
@@ -916,6 +933,70 @@ module tb;
     fr_oldest  = 0;
     fr_next_tx = 0;
     wait_cycles(2);
+  endtask
+
+  // Sources of a retrain start
+  localparam int BY_FALL = 0;
+  localparam int BY_SOFTWARE = 1;
+  localparam int BY_REQUEST = 2;
+
+  // As ack_at_fall, with the training given cycle by cycle. Cycle 0 is V.
+  // For a fall, phy_link_up is low in each cycle whose bit is set in down.
+  // A CTRL.RETRAIN write or a request of the replay controller instead
+  // takes effect at the edge that ends cycle at, and the PHY then trains for
+  // five cycles. STATUS is read once the block is back in ACTIVE, or a want
+  // of -1 expects FAILED. A block in FAILED is brought back to ACTIVE by a
+  // re-init, so the next case starts clean.
+  task automatic ack_at_retrain(input int cause, input int at, input logic [15:0] down,
+                                input int released, input int want, input string what);
+    fr_oldest  = 10'd100;
+    fr_next_tx = 10'd106;
+    fr_unacked = 6;
+    wait_cycles(2);
+    direct_rx = 1;
+    fd_rx_type = T_CTRL;
+    fd_rx_seq = 0;
+    for (int k = -1; k < 16; k++) begin
+      fd_rx_valid = k == 0;
+      fd_rx_ack = (k == 0) ? 10'd99 + 10'(released) : 10'h3ff;
+      fr_ack_progress = k == 2;
+      if (k == 2) begin
+        fr_oldest  = 10'd100 + 10'(released);
+        fr_unacked = 6 - released;
+      end
+      phy_link_up = (cause != BY_FALL) || k < 0 || !down[k];
+      fr_retrain_req = (cause == BY_REQUEST) && k == at;
+      psel = (cause == BY_SOFTWARE) && (k == at - 1 || k == at);
+      penable = (cause == BY_SOFTWARE) && k == at;
+      pwrite = psel;
+      paddr = A_CTRL;
+      pwdata = 2;
+      wait_cycles(1);
+    end
+    direct_rx = 0;
+    phy_link_up = 1;
+    if (want < 0) begin
+      check(fk_state == 3'(FAILED), $sformatf("%s: state %0d, expected FAILED", what, fk_state));
+    end else begin
+      check(fk_state != 3'(FAILED), $sformatf("%s: FAILED", what));
+      if (fk_state != 3'(FAILED)) begin
+        if (cause != BY_FALL) phy_retrain(5);
+        wait_state(ACTIVE, 5, what);
+        expect_reg(A_STATUS, {8'd0, 8'(want), 8'd0, 8'h12}, what);
+      end
+    end
+    fr_unacked = 0;
+    fr_oldest  = 0;
+    fr_next_tx = 0;
+    wait_cycles(2);
+
+    // Leave FAILED through a re-init
+    if (fk_state == 3'(FAILED)) begin
+      wr(A_CTRL, 1);
+      inject(T_INIT_ACK, 10'd301, fk_tag, 0);
+      wait_state(ACTIVE, 40, $sformatf("%s: re-init after FAILED", what));
+      wr(A_IRQ_STATUS, 3'b111);
+    end
   endtask
 
   // Drive the PHY side of a retrain the DUT asked for
@@ -1370,6 +1451,33 @@ module tb;
       ack_at_fall(fall, 6, 0, $sformatf(
                   "RETRAINS after an ack of every flit %0d cycles before the fall", fall));
     end
+    // Trainings from one cycle, and a second fall in the cycle the ack of
+    // the first is reported
+    ack_at_retrain(BY_FALL, 0, 16'h0001, 3, 1, "RETRAINS after an ack at a one-cycle fall");
+    ack_at_retrain(BY_FALL, 0, 16'h0003, 3, 1, "RETRAINS after an ack at a two-cycle fall");
+    ack_at_retrain(BY_FALL, 1, 16'h0002, 3, 1,
+                   "RETRAINS after an ack a cycle before a one-cycle fall");
+    ack_at_retrain(BY_FALL, 0, 16'h0005, 3, 2,
+                   "RETRAINS after two one-cycle falls, the first with an ack");
+    ack_at_retrain(BY_FALL, 1, 16'h000A, 3, 2,
+                   "RETRAINS after two one-cycle falls, the first a cycle after an ack");
+    ack_at_retrain(BY_FALL, 0, 16'h0001, 6, 0,
+                   "RETRAINS after an ack of every flit at a one-cycle fall");
+    // With RETRAIN_LIMIT at 0, an ack of every flit at the start keeps the
+    // link out of FAILED, whatever starts the retrain
+    wr(A_RETRAIN_LIMIT, 0);
+    for (int at = 0; at < 2; at++) begin
+      ack_at_retrain(BY_FALL, at, 16'h0001 << at, 6, 0, $sformatf(
+                     "limit 0, ack of every flit, one-cycle fall at V + %0d", at));
+      ack_at_retrain(BY_FALL, at, 16'h00FF << at, 6, 0, $sformatf(
+                     "limit 0, ack of every flit, eight-cycle fall at V + %0d", at));
+      ack_at_retrain(BY_SOFTWARE, at, 16'h0000, 6, 0, $sformatf(
+                     "limit 0, ack of every flit, CTRL.RETRAIN at V + %0d", at));
+      ack_at_retrain(BY_REQUEST, at, 16'h0000, 6, 0, $sformatf(
+                     "limit 0, ack of every flit, retrain request at V + %0d", at));
+    end
+    // An ack that leaves flits unacked still fails the link at limit 0
+    ack_at_retrain(BY_FALL, 0, 16'h0001, 3, -1, "limit 0, ack of half the flits at a fall");
     // With RETRAINS at RETRAIN_LIMIT, the ack keeps the link out of FAILED
     wr(A_RETRAIN_LIMIT, 1);
     for (int fall = 0; fall < 3; fall++) begin
@@ -1387,6 +1495,7 @@ module tb;
     wr(A_RETRAIN_LIMIT, 4);
 
     $display("lnk: retrain limit");
+    flushes0 = flush_count;
     wr(A_RETRAIN_LIMIT, 2);
     fr_unacked = 5;
     for (int i = 0; i < 2; i++) begin
