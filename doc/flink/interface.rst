@@ -1310,9 +1310,12 @@ follows. Where the order is free, a test must accept either order.
    * - Flush and an ack in one cycle
      - The ack in the cycle that decides the flush is not applied, and
        the flits it would release count in TX_LOST.
-   * - Peer INIT and software re-init in one cycle
-     - One flush and one new own tag. The peer tag is recorded, and the
-       block enters INIT and sends INIT_ACK.
+   * - Peer INIT or INIT_ACK and software re-init in one cycle, in INIT
+       or ACTIVE
+     - One flush and one new own tag. The flit is judged in INIT with the
+       new own tag, so the peer tag is recorded and the block sends
+       INIT_ACK. An INIT_ACK, which echoes the old own tag, does not
+       complete the handshake.
    * - Software re-init and retrain request
      - The re-init wins.
    * - A new peer session and a retrain request in one cycle

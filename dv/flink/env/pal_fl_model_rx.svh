@@ -236,7 +236,15 @@ function void fl_model::init_rx(int s, hdr_t h, longint t);
     return;
   end
 
-  // INIT_ACK
+  // INIT_ACK. A re-init written in the same cycle judges it in INIT with
+  // the new own tag, which it cannot echo, so its tag is kept and answered.
+  if (reinit_pending(s, t) && (m.state == LK_INIT || m.state == LK_ACTIVE)) begin
+    void'(m.learn_peer(h.tag, t));
+    m.keep_peer  = 1;
+    m.peer_since = t;
+    owe_answer(s, t);
+    return;
+  end
   if (m.state == LK_INIT) begin
     if (h.echo == m.tag) begin
       void'(m.learn_peer(h.tag, t));

@@ -308,13 +308,15 @@ module pal_fl_lnk (
     kill_ack   = 1'b0;
 
     if (sw_reinit) begin
-      // Software re-init flushes in every state. A peer INIT of the same
-      // cycle is kept, so it costs no second flush.
+      // Software re-init flushes in every state. A peer INIT or INIT_ACK of
+      // the same cycle is judged in the new INIT state, so its tag is kept
+      // and answered, and it costs no second flush.
       flush_now = 1'b1;
       if (phy_link_up && !hold) begin
         state_next = PAL_FL_LK_INIT;
         enter_init = 1'b1;
-        if (rx_init && (fk_state == PAL_FL_LK_INIT || fk_state == PAL_FL_LK_ACTIVE)) begin
+        if ((rx_init || rx_init_ack) &&
+            (fk_state == PAL_FL_LK_INIT || fk_state == PAL_FL_LK_ACTIVE)) begin
           learn_peer = 1'b1;
           need_ack   = 1'b1;
         end

@@ -357,7 +357,7 @@ module tb;
         retrains = 0;
         if (in.link_up && !hold) begin
           enter_init();
-          if (rx_init && (prev == INIT || prev == ACTIVE)) begin
+          if ((rx_init || rx_ack) && (prev == INIT || prev == ACTIVE)) begin
             peer = in.rx_tag;
             peer_known = 1;
           end
@@ -1570,6 +1570,32 @@ module tb;
     check(flush_count == flushes0 + 1 && fk_state == 3'(INIT) && m.peer_known,
           "collision gave more than one flush or lost the peer tag");
     bring_up("after the collision");
+
+    // Repeat with an INIT_ACK that echoes the own tag from before the write
+    $display("lnk: re-init and peer INIT_ACK in one cycle");
+    flushes0 = flush_count;
+    direct_rx = 1;
+    psel = 1;
+    pwrite = 1;
+    paddr = A_CTRL;
+    pwdata = 1;
+    wait_cycles(1);
+    penable = 1;
+    fd_rx_valid = 1;
+    fd_rx_type = T_INIT_ACK;
+    fd_rx_tag = peer.own + 10'd1;
+    fd_rx_echo = m.own;
+    fd_rx_seq = 0;
+    wait_cycles(1);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    fd_rx_valid = 0;
+    direct_rx = 0;
+    wait_cycles(1);
+    check(flush_count == flushes0 + 1 && fk_state == 3'(INIT) && m.peer_known,
+          "INIT_ACK collision gave more than one flush, left INIT or lost the peer tag");
+    bring_up("after the INIT_ACK collision");
 
     $display("lnk: overlapping re-inits with the peer model");
     for (int k = 0; k < 4; k++) begin
