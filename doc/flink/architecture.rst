@@ -600,17 +600,23 @@ at the boundary. The contract has no separate signal for it. In INIT it is
 0, and an INIT_ACK sent after entry to ACTIVE carries 1.
 
 Two counters time the control flits. The ack count starts in the first
-cycle in which ``fq_ack`` differs from the ack of the last data or control
-flit bound, or a NAK waits. It runs until a data or control flit is bound,
-even if the ack returns to the value sent. The idle count holds the cycles
-since the last data or control flit was bound, and it is held at zero
-outside ACTIVE and cleared by a flush. INIT and INIT_ACK restart neither
-count. A control flit is due when a count plus two reaches its bound
-(ACK_BOUND or REFRESH). With nothing else to send it is chosen two cycles
-before the bound, and its first beat leaves at the bound. Note that a
-boundary comes at the earliest four cycles after the previous one, so with
-ACK_BOUND at 0 or REFRESH below 2 a control flit can leave up to six cycles
-after the bound, not four.
+cycle in which ``fq_ack`` differs from the ack last sent, or a NAK waits
+in ACTIVE. It runs until a data or control flit is bound whose first beat
+then leaves, even if the ack returns to the value sent. The encoder knows
+that only in cycle T+1, when the mute is decided, so the ack last sent
+takes the flit's ack and the ack count restarts in that cycle. A muted
+flit changes neither, and the ack it was bound with stays pending. Outside
+ACTIVE the ack count runs only while ``fq_ack`` differs from the ack last
+sent, so an ack that waited ACK_BOUND through a retrain is due at the
+first boundary in ACTIVE. The idle count holds the cycles since the last
+data or control flit was bound, and it is held at zero outside ACTIVE and
+cleared by a flush. INIT and INIT_ACK restart neither count. A control
+flit is due when a count plus two reaches its bound (ACK_BOUND or
+REFRESH). With nothing else to send it is chosen two cycles before the
+bound, and its first beat leaves at the bound. Note that a boundary comes
+at the earliest four cycles after the previous one, so with ACK_BOUND at 0
+or REFRESH below 2 a control flit can leave up to six cycles after the
+bound, not four.
 
 Decoder pipeline
 ----------------
@@ -674,12 +680,12 @@ cutting beat was seen. At the first edge after reset no beat is taken.
 
 Synthesis of each unit alone meets 400 MHz at the ASAP7 slow corner with
 the bridge's constraints (``make flsynth-enc`` and ``make flsynth-dec``).
-Neither unit has been laid out. The encoder's worst path before buffering
-starts at the ACK_BOUND input, which the constraints give a fifth of the
-period outside the unit, and runs through the control flit timer's compare
-and the boundary choice into the ack count. It had 184 ps before the
-link-fall mute was added. In the whole block ACK_BOUND comes from a
-register and the encoder keeps over 900 ps (Flit link synthesis).
+The encoder's worst path before buffering starts at the ACK_BOUND input,
+which the constraints give a fifth of the period outside the unit, and
+runs through the control flit timer's compare and the boundary choice to
+the ``fe_nak_take`` output, which has the same budget. In the whole block
+ACK_BOUND comes from a register and the encoder keeps over 900 ps (Flit
+link synthesis).
 
 .. list-table::
    :header-rows: 1
@@ -691,10 +697,10 @@ register and the encoder keeps over 900 ps (Flit link synthesis).
      - Cells
      - Registers
    * - ``pal_fl_enc``
-     - 148 ps
-     - 1.8 ps
-     - 3,647
-     - 1,041
+     - 136 ps
+     - 180.8 ps
+     - 3,677
+     - 1,042
    * - ``pal_fl_dec``
      - 312 ps
      - 451 ps

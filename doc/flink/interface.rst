@@ -521,20 +521,31 @@ header, CRC and parity. Beats 0 to 2 carry nothing formed late, and beat
 A control flit is due in ACTIVE when either of these holds:
 
 * the ack has changed, or a NAK is waiting, and no data or control flit
-  has been bound for ACK_BOUND cycles since that happened;
+  has carried it for ACK_BOUND cycles since that happened;
 * no data or control flit has been bound for REFRESH cycles.
 
 Precisely, let ``c0`` be the first cycle in which the ack differs from the
-ack of the last data or control flit bound, or a NAK is waiting, with no
-such flit bound since. The control flit's first beat leaves at least
-ACK_BOUND cycles after ``c0``, and with nothing else to send at most
-ACK_BOUND + 4 cycles after it, or ACK_BOUND + 6 when ACK_BOUND is 0. The
-same holds for REFRESH counted from the last data or control flit bound,
-from entry to ACTIVE or from a flush, whichever is latest, with REFRESH + 6
-when REFRESH is below 2. INIT and INIT_ACK do not restart these counts.
-After reset and after a flush the ack last sent counts as 1,023, so
-nothing is pending. A control flit never delays a ready data flit, but a data flit that becomes ready just after a control flit
-took the boundary waits up to three cycles for the next one.
+ack of the last data or control flit whose first beat left, or a NAK is
+waiting, with no such flit bound since. The control flit's first beat
+leaves at least ACK_BOUND cycles after ``c0``, and with nothing else to
+send at most ACK_BOUND + 4 cycles after it, or ACK_BOUND + 6 when
+ACK_BOUND is 0. The same holds for REFRESH counted from the last data or
+control flit bound, from entry to ACTIVE or from a flush, whichever is
+latest, with REFRESH + 6 when REFRESH is below 2. INIT and INIT_ACK do not
+restart these counts. After reset and after a flush the ack last sent
+counts as 1,023, so nothing is pending. A control flit never delays a
+ready data flit, but a data flit that becomes ready just after a control
+flit took the boundary waits up to three cycles for the next one.
+
+A flit that a link fall mutes (see PHY) has been bound, so it restarts the
+REFRESH count, but it has not carried its ack, which stays pending. An ack
+also keeps waiting outside ACTIVE while it differs from the one last sent,
+so ACK_BOUND is counted from ``c0`` across a retrain, but a wait that only
+a NAK began ends when the block leaves ACTIVE. When an ack is still
+pending at link-up, the first data or control flit bound after link-up
+carries it. Unless link control asks for an INIT_ACK first, that flit's
+first beat leaves no later than 5 cycles after the edge that samples
+``phy_link_up`` high or the ACK_BOUND limit above, whichever is later.
 
 Acks
 ~~~~

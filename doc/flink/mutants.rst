@@ -93,3 +93,9 @@ Link control's rows 11 to 15 were run again after the flush copies were
 added to it (``scripts/mutants.py --block flink run --units lnk --jobs
 2``), and all five were killed. No mutated line changed, and rows 12, 13
 and 15 point to the lines to which their text moved.
+
+The encoder's rows 1 to 5 were run again after the encoder stopped
+counting the ack of a muted flit as sent (``scripts/mutants.py --block
+flink run --ids 1 2 3 4 5 --jobs 2``), and all five were killed. No
+mutated line changed, and rows 1 to 4 point to the lines to which their
+text moved.

@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 225.0
+     - 212.0
    * - Worst path slack before buffering
-     - 177.1
+     - 82.6
    * - Total negative slack before buffering
      - 0
    * - Cells
-     - 94,223
+     - 94,172
    * - Registers
-     - 15,348
+     - 15,349
    * - Cell area
-     - 47,332.6
+     - 47,336.7
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,23 +51,24 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 215.4
+     - 186.9
    * - ``u_enc``
-     - 1,049.2
+     - 995.4
    * - ``u_lnk``
-     - 492.9
+     - 464.8
    * - ``u_rpl``
-     - 229.5
+     - 82.6
    * - ``u_rx``
-     - 177.1
+     - 244.9
    * - ``u_tx``
-     - 342.2
+     - 306.8
 
 On the layout estimate the worst path runs from the encoder's run
-register (``u_enc.run_q``), whose net reaches 360 pins, into the entries
+register (``u_enc.run_q``), whose net reaches 362 pins, into the entries
 of the receive sequencer's NAK queue (``u_rx.u_nakq``). Before buffering
-the worst path runs from the encoder's ``ack_wait_q`` into the same
-queue, 36 cells deep.
+the worst path runs from link control's flush copy for the replay
+controller (``u_lnk.fk_flush_rpl``) into the replay controller's
+``fr_rpl_seq``, 27 cells deep.
 
 Layout
 ------
@@ -88,7 +89,7 @@ stops it unless you add ``-k``.
 ``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
 flow, and it defaults to every core of the machine.
 
-The whole flit link has 94,223 cells after ``make flink-synth``, past
+The whole flit link has 94,172 cells after ``make flink-synth``, past
 the 40,000 at which the requirements allow a smaller layout, so it is
 laid out unit by unit, with
 the bridge's layout configuration (``syn/config.mk``) and constraints
@@ -115,9 +116,10 @@ Layout results
 
 Measured by ``make flpnr-<unit> SYN_THREADS=2`` for each of the six units,
 on the RTL in this tree and with the constraints and settings in ``syn/``.
-``enc``, ``dec``, ``tx`` and ``rpl`` were laid out before the last changes
-to link control and the receive sequencer, which left their RTL and the
-shared files as they are. Cells are the standard cells after layout, with
+``dec``, ``tx`` and ``rpl`` were laid out before the last changes to link
+control, the receive sequencer and the encoder, and ``lnk`` and ``rx``
+before the last change to the encoder. None of these changes touched
+their RTL or the shared files. Cells are the standard cells after layout, with
 buffers and tap cells. Slack is in ps, area in um2.
 
 .. list-table::
@@ -130,10 +132,10 @@ buffers and tap cells. Slack is in ps, area in um2.
      - Die area
      - Utilization
    * - ``enc``
-     - 6,220
-     - 772.7
+     - 6,258
+     - 783.6
      - 0
-     - 2,764.9
+     - 2,781.2
      - 25%
    * - ``dec``
      - 59,146
@@ -181,14 +183,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - Removal WC
      - Removal BC
    * - ``enc``
-     - 429.3
-     - 957.0
-     - 28.9
-     - 20.2
-     - 1,835.6
-     - 1,907.3
-     - 46.2
-     - 34.5
+     - 389.6
+     - 947.4
+     - 28.6
+     - 19.9
+     - 1,769.3
+     - 1,871.9
+     - 50.9
+     - 30.9
    * - ``dec``
      - 821.6
      - 1,437.7
@@ -249,11 +251,11 @@ fast corner, and the proof:
      - Wall time
      - Result
    * - ``enc``
-     - 7,380 of 7,380
+     - 7,420 of 7,420
      - 0
-     - 113.6
+     - 117.5
      - Equal
-     - 2 min
+     - 1 min
      - PASS
    * - ``dec``
      - 65,212 of 65,212

@@ -112,8 +112,10 @@ module pal_fl_enc (
   // Boundary state
   reg ready_q;
   reg run_q;
+  reg flow_q;
   reg [PAL_FL_BEAT_W-1:0] beat_q;
   reg [KIND_W-1:0] kind_q;
+  reg [PAL_FL_HDR_W-1:0] hdr_s1;
 
   // Control flit timers
   reg [PAL_FL_SEQ_W-1:0] sent_ack_q;
@@ -125,14 +127,36 @@ module pal_fl_enc (
   // arrives now. A flit in progress always completes, even across a flush.
   wire boundary = ready_q & ~fk_flush & (~run_q | (beat_q == LAST_BEAT));
 
+  // Send no beat of a flit whose first beat would leave in or just after a
+  // cycle with the link down. It was bound before the link control saw the
+  // fall, and after a drop of a cycle or two it would reach the peer ahead
+  // of the go-back that already covers it. The flit keeps its four cycles,
+  // so the sources stream their beats as usual.
+  reg  link_up_q;
+  wire first_now = run_q & (beat_q == FIRST_BEAT);
+  wire mute_now = first_now & ~(phy_link_up & link_up_q);
+
   // Ack or NAK waiting to be sent. The wait, once begun, lasts until a data
-  // or control flit is bound, even if the ack returns to the value sent. A
-  // due flit is chosen two cycles early, so that its first beat leaves no
-  // earlier and no more than four cycles later than the bound.
-  wire ack_waiting = fk_active & ((fq_ack != sent_ack_q) | fq_nak_valid | ack_held_q);
+  // or control flit carries it, even if the ack returns to the value sent.
+  // Outside ACTIVE only an ack that differs from the one sent keeps waiting,
+  // because the NAK queue is emptied at link-up. A due flit is chosen two
+  // cycles early, so that its first beat leaves no earlier and no more than
+  // four cycles later than the bound.
+  wire ack_pending = (fq_ack != sent_ack_q) | (fk_active & (fq_nak_valid | ack_held_q));
+
+  // A data or control flit carries its ack only if its first beat leaves,
+  // so the ack sent takes it a cycle after the bind, once the mute is known.
+  // A muted flit leaves the older ack and its wait running. The choice at a
+  // boundary reads the wait without this step, because no boundary opens in
+  // the cycle after a bind, which keeps phy_link_up off the path through
+  // the choice into the NAK queue.
+  wire [PAL_FL_SEQ_W-1:0] carried_ack = hdr_s1[PAL_FL_HDR_ACK_LSB+:PAL_FL_SEQ_W];
+  wire carried = first_now & flow_q & ~mute_now;
+  wire ack_waiting = carried ? ((fq_ack != carried_ack) | (fk_active & fq_nak_valid)) : ack_pending;
+
   wire [PAL_FL_TIMER_W:0] ack_wait_ahead = {1'b0, ack_wait_q} + LEAD;
   wire [PAL_FL_TIMER_W:0] idle_ahead = {1'b0, idle_q} + LEAD;
-  wire ack_due = ack_waiting & (ack_wait_ahead >= {1'b0, fk_ack_bound});
+  wire ack_due = ack_pending & (ack_wait_ahead >= {1'b0, fk_ack_bound});
   wire refresh_due = fk_active & (idle_ahead >= {1'b0, fk_refresh});
 
   // Choose in priority order
@@ -202,12 +226,14 @@ module pal_fl_enc (
     if (!rst_n) begin
       ready_q <= 1'b0;
       run_q   <= 1'b0;
+      flow_q  <= 1'b0;
       beat_q  <= FIRST_BEAT;
       kind_q  <= KIND_GEN;
     end else begin
       ready_q <= 1'b1;
       if (pick_any) begin
         run_q  <= 1'b1;
+        flow_q <= pick_flow;
         beat_q <= FIRST_BEAT;
         if (pick_new) kind_q <= KIND_NEW;
         else if (pick_rpl) kind_q <= KIND_RPL;
@@ -228,11 +254,12 @@ module pal_fl_enc (
       idle_q     <= TIMER_ZERO;
     end else begin
       if (fk_flush) sent_ack_q <= ACK_NONE;
-      else if (pick_flow) sent_ack_q <= fq_ack;
+      else if (carried) sent_ack_q <= carried_ack;
 
       ack_held_q <= ack_waiting & ~fk_flush & ~pick_flow;
 
-      if (fk_flush || pick_flow || !ack_waiting) ack_wait_q <= TIMER_ZERO;
+      if (fk_flush || !ack_waiting) ack_wait_q <= TIMER_ZERO;
+      else if (carried) ack_wait_q <= TIMER_ONE;
       else if (ack_wait_q != TIMER_MAX) ack_wait_q <= ack_wait_q + TIMER_ONE;
 
       if (fk_flush || !fk_active) idle_q <= TIMER_ZERO;
@@ -253,7 +280,6 @@ module pal_fl_enc (
   end
 
   // Header and payload share of the flit in progress
-  reg [PAL_FL_HDR_W-1:0] hdr_s1;
   reg [PAL_FL_SHARE_W-1:0] share_s1;
   wire [TAIL_W-1:0] tail_s3;
 
@@ -273,14 +299,8 @@ module pal_fl_enc (
       .enc_tail_s3(tail_s3)
   );
 
-  // Send no beat of a flit whose first beat would leave in or just after a
-  // cycle with the link down. It was bound before the link control saw the
-  // fall, and after a drop of a cycle or two it would reach the peer ahead
-  // of the go-back that already covers it. The flit keeps its four cycles,
-  // so the sources stream their beats as usual.
-  reg  link_up_q;
-  reg  mute_q;
-  wire mute_now = run_q & (beat_q == FIRST_BEAT) & ~(phy_link_up & link_up_q);
+  // Register the link and mute the rest of a flit held back
+  reg mute_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,7 +320,7 @@ module pal_fl_enc (
   // keep load off the flush net. No flit is bound in the flush cycle, so no
   // first beat falls in the cycle after it.
   wire [PAL_FL_SEQ_W-1:0] out_seq = hdr_s1[PAL_FL_HDR_SEQ_LSB+:PAL_FL_SEQ_W];
-  wire out_data = run_q & (beat_q == FIRST_BEAT) & ~mute_now & (kind_q != KIND_GEN);
+  wire out_data = first_now & ~mute_now & (kind_q != KIND_GEN);
   reg [PAL_FL_SEQ_W-1:0] wire_next_q;
   reg flush_q;
 
@@ -337,7 +357,7 @@ module pal_fl_enc (
       phy_tx_flit_start <= 1'b0;
     end else begin
       phy_tx_valid      <= run_q & ~mute_now & ~mute_q;
-      phy_tx_flit_start <= run_q & (beat_q == FIRST_BEAT) & ~mute_now;
+      phy_tx_flit_start <= first_now & ~mute_now;
     end
   end
 

@@ -11,6 +11,7 @@ module tb;
   localparam int HIST = 64;
   localparam int START_AFTER = 2;
   localparam int TIMER_SLACK = 4;
+  localparam int LINKUP_BOUND = 5;
 
   // Clock and DUT
   logic clk = 1'b0;
@@ -142,6 +143,7 @@ module tb;
     int pend_since;
     int last_bind;
     bit link;
+    bit flush;
   } snap_t;
 
   snap_t hist[HIST];
@@ -186,6 +188,11 @@ module tb;
   int last_ctrl_pend = -1;
   int last_ctrl_bind_ref = -1;
   int last_new_start = -1;
+
+  // First data or control flit that starts after a given cycle
+  int watch_after = -1;
+  int watch_start = -1;
+  bit [9:0] watch_ack = '0;
 
   function automatic void fail(string msg);
     errors++;
@@ -243,6 +250,11 @@ module tb;
       last_ctrl_bind_ref = s.last_bind;
     end
     if (k == K_NEW) last_new_start = start;
+    if ((k == K_NEW || k == K_RPL || k == K_CTRL) && watch_after >= 0 && start > watch_after &&
+        watch_start < 0) begin
+      watch_start = start;
+      watch_ack = s.ack;
+    end
 
     // Expected contents
     h = '0;
@@ -360,15 +372,12 @@ module tb;
       s.pend_since = pend_since;
       s.last_bind = last_bind;
       s.link = phy_link_up;
+      s.flush = fk_flush;
       hist[cycle%HIST] = s;
 
-      // A bind at this edge becomes a flit two cycles on; data and
-      // control binds carry the ack of this cycle
-      if (fe_new_take || fe_rpl_take || fe_nak_take) begin
-        last_ack = fq_ack;
-        last_bind = cycle;
-        pend_since = -1;
-      end
+      // A data bind restarts the refresh count at once, and a control
+      // bind shows only on the PHY
+      if (fe_new_take || fe_rpl_take || fe_nak_take) last_bind = cycle;
 
       // PHY beats
       if (phy_tx_flit_start && !phy_tx_valid) fail("flit start without valid");
@@ -414,18 +423,22 @@ module tb;
         wire_flush = fk_flush;
       end
 
-      // Control binds show only on the PHY, two cycles on
+      // A data or control flit carries the ack of its bind cycle only when
+      // its first beat leaves, so the pending ack is settled on the PHY
       if (phy_tx_flit_start && phy_tx_valid) begin
         snap_t b;
         b = hist[(cycle-START_AFTER)%HIST];
-        if (b.valid && !b.new_take && !b.rpl_take && !b.init_sent && !b.init_ack_sent) begin
-          // a control flit: its bind cycle carries the ack of that cycle
+        if (b.valid && !b.init_sent && !b.init_ack_sent) begin
+          if (!b.new_take && !b.rpl_take) last_bind = cycle - START_AFTER;
           last_ack = b.ack;
-          last_bind = cycle - START_AFTER;
           pend_since = -1;
           for (int c = cycle - START_AFTER + 1; c <= cycle; c++) begin
             snap_t a;
             a = hist[c%HIST];
+            if (a.flush) begin
+              last_ack = '1;
+              pend_since = -1;
+            end
             if (pend_since < 0 && (a.ack != last_ack || a.nak_valid)) pend_since = c;
           end
         end
@@ -860,6 +873,83 @@ module tb;
     checkpoint("link drops");
   endtask
 
+  // Drop the link for LEN cycles from cycle X, with fk_active falling and
+  // rising a cycle after each change as link control drives it. Returns the
+  // cycle whose closing edge samples the link up again.
+  task automatic link_drop(input int x, input int len, output int up);
+    while (cycle < x - 1) step();
+    phy_link_up = 1'b0;
+    step();
+    fk_active = 1'b0;
+    while (cycle < x + len - 1) step();
+    phy_link_up = 1'b1;
+    step();
+    up = cycle;
+    fk_active = 1'b1;
+  endtask
+
+  // A new ack waits ACK_BOUND for a control flit, or is bound into the
+  // second of two new flits, three cycles after it changed. The link then
+  // drops for one to three cycles around that flit's bind. When the flit
+  // is muted, or the drop comes before the bind, the ack is still waiting
+  // at link-up, and the first data or control flit after link-up must
+  // carry it, within LINKUP_BOUND cycles of link-up or ACK_BOUND + 4
+  // cycles of the change, whichever is later.
+  task automatic t_fall_ack();
+    int bounds[2] = '{20, 2};
+    int c0, bound_at, up, limit, worst, cases;
+    bit [9:0] want;
+    fk_active = 1'b1;
+    fk_refresh = 16'd3000;
+    worst = 0;
+    cases = 0;
+    for (int by_data = 0; by_data < 2; by_data++) begin
+      foreach (bounds[i]) begin
+        fk_ack_bound = 16'(bounds[i]);
+        for (int off = -1; off <= 2; off++) begin
+          for (int len = 1; len <= 3; len++) begin
+            quiet(bounds[i] + 12);
+            if (by_data) begin
+              add_new();
+              add_new();
+            end
+            step();
+            c0 = cycle + 1;
+            fq_ack = fq_ack + 10'd3;
+            want = fq_ack;
+            if (by_data) bound_at = c0 + 3;
+            else bound_at = c0 + (bounds[i] > START_AFTER ? bounds[i] - START_AFTER : 0);
+            watch_after = -1;
+            link_drop(bound_at + off, len, up);
+            watch_after = up;
+            watch_start = -1;
+            watch_ack = '0;
+            wait_cycles(bounds[i] + LINKUP_BOUND + 8);
+            $display("cycle %0d: %s flit of %0d, ACK_BOUND %0d, link down %0d to %0d: next ack %0d in %0d",
+                     cycle, by_data ? "new" : "control", bound_at, bounds[i], bound_at + off, up - 1,
+                     watch_ack, watch_start);
+            if (off >= 2) continue;
+            checks++;
+            cases++;
+            limit = c0 + bounds[i] + TIMER_SLACK;
+            if (up + LINKUP_BOUND > limit) limit = up + LINKUP_BOUND;
+            if (watch_start < 0 || watch_ack != want || watch_start > limit)
+              fail($sformatf("ack %0d of cycle %0d left waiting by the link drop: expected by %0d",
+                             want, c0, limit));
+            else if (c0 + bounds[i] + TIMER_SLACK < up + LINKUP_BOUND && watch_start - up > worst)
+              worst = watch_start - up;
+          end
+        end
+      end
+    end
+    watch_after = -1;
+    $display("enc: %0d acks left waiting at link-up, sent at most %0d cycles after link-up when later than the ack bound",
+             cases, worst);
+    fk_ack_bound = 16'd5000;
+    fk_refresh = 16'd5000;
+    checkpoint("acks of flits muted by link drops");
+  endtask
+
   task automatic t_random(int n);
     for (int i = 0; i < n; i++) begin
       step();
@@ -898,6 +988,7 @@ module tb;
     t_flush();
     t_reset_mid();
     t_link_fall();
+    t_fall_ack();
     fk_active = 1'b1;
     t_random(20000);
     t_random(20000);

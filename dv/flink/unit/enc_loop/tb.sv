@@ -597,12 +597,7 @@ module tb;
       last_bind = t;
       bound_ack = e.ack;
       ack_c0 = -1;
-      for (int c = t + 1; c <= cyc; c++) begin
-        env_t w;
-        w = env_hist[c%HIST];
-        if (!w.active || w.flush) continue;
-        if (ack_c0 < 0 && (w.ack != bound_ack || w.nak_valid)) ack_c0 = c;
-      end
+      for (int c = t + 1; c <= cyc; c++) ack_step(env_hist[c%HIST], c);
     end
   endtask
 
@@ -618,15 +613,25 @@ module tb;
     if (tx_want_kind >= 0) enc_kind_count[tx_want_kind%4]++;
   endtask
 
-  // Track the first cycle with an unsent ack or a waiting NAK
-  task automatic track_ack(input env_t e);
-    if (!e.active || e.flush) begin
+  // Track the first cycle with an unsent ack or a waiting NAK. Outside
+  // ACTIVE only an ack that differs from the one sent keeps waiting.
+  task automatic ack_step(input env_t e, input int c);
+    if (e.flush) begin
       ack_c0 = -1;
-      if (e.flush) bound_ack = SEQ_SPACE - 1;
-      last_bind = cyc;
-    end else if (ack_c0 < 0 && (e.ack != bound_ack || e.nak_valid)) begin
-      ack_c0 = cyc;
+      bound_ack = SEQ_SPACE - 1;
+      last_bind = c;
+    end else begin
+      if (!e.active) last_bind = c;
+      if (e.ack != bound_ack || (e.active && e.nak_valid)) begin
+        if (ack_c0 < 0) ack_c0 = c;
+      end else if (!e.active) begin
+        ack_c0 = -1;
+      end
     end
+  endtask
+
+  task automatic track_ack(input env_t e);
+    ack_step(e, cyc);
     due_hist[cyc%HIST] = last_bind + e.refresh;
     if (ack_c0 >= 0 && ack_c0 + e.ack_bound < due_hist[cyc%HIST]) begin
       due_hist[cyc%HIST] = ack_c0 + e.ack_bound;
