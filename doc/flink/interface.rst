@@ -544,8 +544,9 @@ so ACK_BOUND is counted from ``c0`` across a retrain, but a wait that only
 a NAK began ends when the block leaves ACTIVE. When an ack is still
 pending at link-up, the first data or control flit bound after link-up
 carries it. Unless link control asks for an INIT_ACK first, that flit's
-first beat leaves no later than 5 cycles after the edge that samples
-``phy_link_up`` high or the ACK_BOUND limit above, whichever is later.
+first beat leaves no later than 8 cycles after the edge that samples
+``phy_link_up`` high (the bound of the first replayed flit under Retrain)
+or the ACK_BOUND limit above, whichever is later.
 
 Acks
 ~~~~

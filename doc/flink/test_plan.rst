@@ -420,13 +420,13 @@ Tests
        S - 5 and S - 3, the ack stays pending from the cycle c0 that the
        model gives. B's first flit after link-up must then carry it (or a
        later ack), no earlier than c0 + ACK_BOUND and by c0 + ACK_BOUND + 4
-       or 12 cycles after link-up, whichever is later. For falls at S,
+       or 8 cycles after link-up, whichever is later. For falls at S,
        S + 1, S + 3, S + 20 and S + 70 the flit leaves at S and the ack
        counts as carried, so B's next flit must start from REFRESH to
        REFRESH + 4 cycles after link-up. A's TX_SEQ must show the ack used
-       once that flit has passed at A. A's REPLAYED and B's DUP must each
-       grow by 3, the go-back of the three flits, or by 0 when A used the
-       ack before the fall (S + 70).
+       once that flit has passed at A. A round trip later, A's REPLAYED
+       and B's DUP must each have grown by 3, the go-back of the three
+       flits, or by 0 when A used the ack before the fall (S + 70).
    * - ``reinit_peer_init``
      - Both directions at 60% load. A writes CTRL.REINIT, and B's own
        CTRL.REINIT is placed so that its access phase ends from 2 cycles
@@ -632,12 +632,12 @@ the flit that carries the second NAK, and SNAK_SENT counts each of them.
 In ``reinit_peer_init`` the INIT passes in the flush cycle in two trials,
 and B's INIT_ACK leaves 3 cycles after the pass in both.
 
-On the RTL in this tree, ``fall_ack_muted`` fails on seeds 1 to 3 in 12
-of its 17 trials. After each of the eight falls that mute the control
-flit, B's first flit after link-up leaves 201 cycles after link-up, with
-REFRESH. After each of the four falls before the boundary it leaves 21
-cycles after link-up, later than its bound. The five trials in which the
-flit left pass, with B's next flit 201 cycles after link-up.
+``fall_ack_muted`` passes on seeds 1 to 3 on the RTL in this tree. On the
+RTL before the encoder kept a muted flit's ack pending, it failed in 12 of
+its 17 trials: after each of the eight falls that mute the control flit,
+B's first flit after link-up left 201 cycles after link-up, with REFRESH,
+and after each of the four falls before the boundary it left 21 cycles
+after link-up, later than its bound.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each. On the RTL in this tree seed 7 misses the

@@ -346,7 +346,7 @@ endclass
 // A link fall mutes the only control flit that carries B's new ack
 class fl_test_fall_ack_muted extends fl_test_linkup;
   localparam int GAP = 40;
-  localparam int UP_BOUND = 12;
+  localparam int UP_BOUND = 8;
   int offsets[$];
   int lengths[$];
   int muted;
@@ -552,7 +552,9 @@ class fl_test_fall_ack_muted extends fl_test_linkup;
                                   10'(base + 4)));
 
     // Check that A went back over its three flits and B dropped them,
-    // unless A had the ack before the fall
+    // unless A had the ack before the fall. B's ack can reach A before the
+    // last of the replays reaches B, so wait a round trip first.
+    env.cycles(2 * env.phy.delay + 40);
     read_counter(1, PAL_FL_CNT_DUP, dup[1]);
     read_counter(0, PAL_FL_CNT_REPLAYED, replayed[1]);
     resent = used_before ? 0 : 3;
