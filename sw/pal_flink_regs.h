@@ -99,7 +99,7 @@
 /* Reset values */
 #define PAL_FL_RST_WINDOW          128u
 #define PAL_FL_RST_REPLAY_TIMER    1024u
-#define PAL_FL_RST_NAK_RETRY       320u
+#define PAL_FL_RST_NAK_RETRY       200u
 #define PAL_FL_RST_ACK_BOUND       32u
 #define PAL_FL_RST_REFRESH         256u
 #define PAL_FL_RST_RETRAIN_THRESH  8u

@@ -683,8 +683,21 @@ numbers, or else a go-back) if the NAK queue is empty after that cycle's
 take, and given up otherwise. It restarts either way. In the cycle after a flit is classified it waits one
 cycle, so the queue takes one push a cycle. This recovers a lost NAK or a
 lost replay without a go-back, also when the last flits of a burst and the
-flit carrying their NAK were lost. NAK_RETRY should be above the NAK round
-trip and below REPLAY_TIMER.
+flit carrying their NAK were lost.
+
+NAK_RETRY should be above the NAK round trip and below REPLAY_TIMER. The
+round trip runs from the cycle in which the hole timer starts to the cycle
+in which the replayed flit is classified. With a one-way delay of ``d``
+cycles, from the edge that samples ``phy_tx_data`` at one block to the edge
+that samples ``phy_rx_data`` at the other, it is at most 2d + 32 cycles,
+and four cycles longer for each NAK or replayed flit queued ahead of it. A
+lost NAK or replay holds E for NAK_RETRY and one more round trip, while the
+sender's window and the receive backlog fill, so NAK_RETRY should not be
+far above the round trip either. The reset value of 200 is above the round
+trip of 128 cycles at a delay of 48 cycles, with room for 18 NAKs or
+replays queued ahead. On a longer channel, raise NAK_RETRY above 2d + 32
+with the same margin. A hole timer that fires before the replay arrives
+repeats the NAK, and the flits it names are then sent twice.
 
 Delivery
 ~~~~~~~~
@@ -1067,9 +1080,10 @@ Control and settings
    * - 0x018
      - NAK_RETRY
      - 15:0
-     - 320
+     - 200
      - RW
-     - Hole timer bound in cycles. It should be below REPLAY_TIMER.
+     - Hole timer bound in cycles. It should be above the NAK round trip
+       and below REPLAY_TIMER (see Hole timer).
    * - 0x01C
      - ACK_BOUND
      - 15:0

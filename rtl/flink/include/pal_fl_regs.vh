@@ -76,7 +76,7 @@ localparam PAL_FL_IRQ_W = 3;
 // Reset values
 localparam [7:0] PAL_FL_RST_WINDOW = 8'd128;
 localparam [15:0] PAL_FL_RST_REPLAY_TIMER = 16'd1024;
-localparam [15:0] PAL_FL_RST_NAK_RETRY = 16'd320;
+localparam [15:0] PAL_FL_RST_NAK_RETRY = 16'd200;
 localparam [15:0] PAL_FL_RST_ACK_BOUND = 16'd32;
 localparam [15:0] PAL_FL_RST_REFRESH = 16'd256;
 localparam [7:0] PAL_FL_RST_RETRAIN_THRESH = 8'd8;

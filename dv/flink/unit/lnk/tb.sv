@@ -456,7 +456,7 @@ module tb;
     r_irq_enable = 0;
     r_window = 128;
     r_replay_timer = 1024;
-    r_nak_retry = 320;
+    r_nak_retry = 200;
     r_ack_bound = 32;
     r_refresh = 256;
     r_thresh = 8;
@@ -1011,7 +1011,7 @@ module tb;
       A_TX_SEQ,
       A_RX_SEQ
   };
-  logic [31:0] reset_value[15] = '{0, 0, 0, 0, 128, 1024, 320, 32, 256, 8, 4, 8192, 0, 0, 0};
+  logic [31:0] reset_value[15] = '{0, 0, 0, 0, 128, 1024, 200, 32, 256, 8, 4, 8192, 0, 0, 0};
 
   initial begin
     logic [31:0] value;
