@@ -26,7 +26,7 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              flush_ack_range reinit_in_flush coal_due
 
 # Known issues: tests that fail for a reason listed in the README's known
-# issues, named kind-name (for example fltop-uncorrectable). A failed run of
+# issues, named kind-name (for example tmtop-port_rate). A failed run of
 # one of them counts as a known failure, which does not fail its goal, only
 # when it finished, each of its "failures of:" lines matches
 # KNOWN_KINDS_<kind>-<name>, a pattern anchored at both ends, and each error

@@ -34,12 +34,6 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
 FL_SEEDS_random ?= 1 2 3 4
 FL_SEEDS_uncorrectable ?= 1 2 3 4 5 6 7 8
 
-# Known issue: on some seeds the uncorrectable-error goodput misses 95% of
-# the error-free figure, and only that target check may fail
-KNOWN_FAIL += fltop-uncorrectable
-KNOWN_KINDS_fltop-uncorrectable := failures of: target$$
-KNOWN_ERRORS_fltop-uncorrectable := side A: target missed: goodput ratio (A to B|B to A)$$|: test uncorrectable failed$$
-
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \
                 $(foreach t,$(FL_TOP_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),fltop-$(t)-$(s)))
 TEST_RUNS += $(FL_TEST_RUNS)

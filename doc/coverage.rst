@@ -259,11 +259,13 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
        only takes the five named codes, so the arm for the three unused
        codes cannot be reached
 
-The figures below were measured with ``make flink-coverage`` on the RTL in
-this tree, in a clean clone. It built the 9 unit testbenches and the
-top-level testbench and made 69 runs, all of which passed. The coverage
-runs take seed 1 alone of ``uncorrectable``, a test listed in
-``KNOWN_FAIL``. Under Verilator the top-level tests that randomize the
+The figures below were measured with ``make flink-coverage`` in a clean
+clone, on the RTL in this tree but with NAK_RETRY resetting to 320. It
+built the 9 unit testbenches and the top-level testbench and made 69 runs,
+all of which passed. Those runs took seed 1 alone of ``uncorrectable``,
+which was then a test listed in ``KNOWN_FAIL``. The target now takes all
+eight seeds of ``uncorrectable``, 76 runs in all, and has not been run
+again on the reset value of 200. Under Verilator the top-level tests that randomize the
 most take longest (``goodput``, ``correctable`` and ``uncorrectable``, up
 to about 3 minutes each). Two tests once failed only under Verilator,
 because it draws the frame's ``dist`` before the inline constraints of

@@ -391,7 +391,7 @@ fails the test. The measured values are from seed 1 on the first wired
    * - Goodput with one flit in 100 uncorrectable, against the error-free
        figure of the same run, each of seeds 1 to 8
      - at least 95%
-     - 94.96% to 99.06%, missed on seed 7 (see What was run)
+     - 97.34% to 98.96% (see What was run)
      - ``make fltop-uncorrectable``
    * - Transmit latency, first upper beat to first PHY beat, unloaded
      - at most 10 cycles
@@ -545,13 +545,12 @@ the RTL before the link-up NAK drop and the early ack check, in 12 of the 16
 trials and in 4 of the 8 trials.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
-seconds of wall time each. On the RTL in this tree seed 7 misses the
-target, so the test is listed in ``KNOWN_FAIL`` in ``flink.mk``, which
-accepts only a missed goodput ratio, and the coverage runs take its seed 1
-alone. Over seeds 1 to 64, run once outside CI, three seeds missed: 94.20%
-(seed 47, A to B), 94.88% (seed 30, B to A) and 94.96% (seed 7, A to B),
-with a mean of 97.76%. The lower of the two directions on each seed is given below, with
-the flits damaged in the measured window in each direction.
+seconds of wall time each, and every seed meets the target. Over seeds 1
+to 64, run once outside CI by setting ``FL_SEEDS_uncorrectable``, no seed
+missed. The lowest ratio was 96.90% (seed 51, A to B), and the mean was
+98.32% A to B and 98.40% B to A. The lower of the two directions on each
+of seeds 1 to 8 is given below, with the flits damaged in the measured
+window in each direction.
 
 .. list-table::
    :header-rows: 1
@@ -562,47 +561,45 @@ the flits damaged in the measured window in each direction.
      - Other direction
      - Damaged, A to B and B to A
    * - 1
-     - 95.40%, B to A
-     - 98.74%
-     - 62 and 54
+     - 98.50%, B to A
+     - 98.84%
+     - 58 and 40
    * - 2
-     - 97.68%, B to A
-     - 98.50%
-     - 45 and 61
+     - 97.62%, B to A
+     - 98.48%
+     - 45 and 43
    * - 3
-     - 95.54%, B to A
-     - 97.22%
-     - 44 and 57
+     - 97.56%, B to A
+     - 97.82%
+     - 54 and 54
    * - 4
-     - 97.80%, B to A
-     - 99.06%
-     - 46 and 45
+     - 98.40%, B to A
+     - 98.94%
+     - 52 and 59
    * - 5
-     - 97.54%, B to A
-     - 97.84%
-     - 49 and 59
+     - 98.02%, A to B
+     - 98.96%
+     - 51 and 52
    * - 6
-     - 96.00%, A to B
-     - 97.04%
-     - 63 and 45
+     - 98.12%, A to B
+     - 98.70%
+     - 48 and 57
    * - 7
-     - 94.96%, A to B (missed)
-     - 96.74%
-     - 58 and 38
+     - 97.34%, B to A
+     - 98.02%
+     - 53 and 41
    * - 8
-     - 96.64%, A to B
-     - 98.68%
-     - 58 and 65
+     - 98.08%, B to A
+     - 98.46%
+     - 65 and 55
 
-The error-free figure is 92.19% each way on every seed. Seeds 1 and 8
-damage at least as many flits from A to B as seed 7 and meet the target
-there, so the miss comes from where the damaged flits land rather than how
-many there are. The ``+trace`` runs of seeds 1 and 7 show most of the loss
-in one stall of the sender on a full window, 372 cycles at B and 484
-cycles at A, while the hole at E waits for the hole timer. On seed 1 the
-flit carrying the hole's NAK was lost and the hole timer sent it again 640
-cycles later, because other NAKs kept the queue busy. On seed 7 the NAK
-was lost and then the replay as well, so the hole timer acted twice.
+The error-free figure is 92.19% each way on every seed. Replays take about
+1% of the flit slots. A hole whose NAK or replay is lost holds E for
+NAK_RETRY and one more round trip, about 330 cycles, and delivery stops
+once the receive backlog is used up. Delivery runs at the link's flit
+rate, so the backlog that such a stall leaves is still undelivered when
+the window ends, and on the lowest seeds it takes most of the rest of the
+loss.
 
 Every unit testbench and the top-level testbench build in Verilator 5.052
 with every bound checker, and ``make flink-coverage`` ran every unit and
