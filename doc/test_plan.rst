@@ -628,6 +628,39 @@ Tests
        six cycles. COAL_BOUND of B is 39, 48 and 64 in turn.
      - Each new released total leaves in a flit of B within COAL_BOUND +
        12 cycles of the egress beat of its cell.
+   * - ``fall_fields``
+     - RETRAIN_LIMIT 255 and COAL_BOUND 32 on both bridges. Under full
+       load both ways, ``phy_link_up`` falls for 1, 2 and 3 cycles, 4 to
+       7 cycles after a first beat of A and of B, so that a fall lands
+       on each beat of the next flit. Then, on a link idle but for
+       control flits, one cell in each of classes 0 to 3 is held at B
+       with REFRESH 40, so that every total goes out, and released
+       within six cycles with REFRESH 65535. The link falls for 1 to 3
+       cycles from 2 cycles before to 5 cycles after the edge at which
+       B's first control flit started in a run without a fall.
+     - At least one fall lands on a first beat. Entry 0 of every whole
+       data or normal control flit at both transmit ports follows the
+       round robin counted over the flits whose first beat was sampled
+       with ``phy_link_up`` high. On the idle link, every total that B
+       had released and not sent in a whole flit before the fall leaves
+       within COAL_BOUND + 12 cycles of link-up. These totals are not
+       timed when a flit of B was cut after its first beat, because the
+       interface does not say whether such a flit carried them.
+   * - ``reinit_at_init``
+     - Both directions at 60% load with the 16-cycle channel. Eight
+       software re-inits of A. At each, CTRL.REINIT of B is written so
+       that it takes effect 0 to 7 cycles after the edge at which B
+       samples the last beat of A's INIT.
+     - TAGS.OWN of each bridge grows by one. B's may grow by two when B
+       took the INIT in ACTIVE (IRQ_STATUS.PEER_INIT) and the write came
+       after that flush had ended, and the other checks are then not
+       made. TAGS of B, read 13 cycles after that beat, holds A's tag
+       with PEER_VALID. Every INIT or INIT_ACK that B starts more than
+       12 cycles after that beat is INIT_ACK with B's new tag and A's
+       tag, and the first one that echoes A's tag starts within 44
+       cycles of it. The offsets must include a write that takes effect
+       before B uses the INIT and one after, and the test names the
+       offset at which the two meet.
 
 Egress cases of the receive buffer unit test
 --------------------------------------------

@@ -539,3 +539,371 @@ class pal_test_coal_due extends pal_test_base;
     drain();
   endtask
 endclass
+
+// Falls of phy_link_up for one to three cycles at each phase of the flits
+// on the wire, under full load both ways and on a link idle but for
+// control flits
+class pal_test_fall_fields extends pal_test_base;
+  localparam int BOUND = 32;
+  localparam int CLASSES = 4;
+  localparam int REFRESH_OFF = 65535;
+  localparam int REFRESH_SETTLE = 40;
+
+  // Round robin of entry 0 at each transmit port: the class the next
+  // normal flit must name (-1 until a whole normal flit was seen), the
+  // class expected of the flit on the wire, and its beats so far
+  int rotation[SIDES];
+  int wire_entry[SIDES];
+  bit wire_normal[SIDES];
+  int wire_beats[SIDES];
+  longint normal_start[SIDES];
+  int normal_starts[SIDES];
+
+  // Whether the edge of the last fall held a first beat of each side, or
+  // came after one and before the flit's last beat
+  bit link_seen[SIDES];
+  bit on_start[SIDES];
+  bit cut_at_fall[SIDES];
+  int landings;
+
+  // Entry 0 of the first whole normal flit of each side after a link-up
+  bit first_due[SIDES];
+  int first_seen[SIDES];
+  int first_want[SIDES];
+
+  string label;
+  int rotation_misses;
+  int bound_misses;
+  int idle_checked;
+
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_LINK_LOSS};
+    rotation = '{-1, -1};
+    wire_entry = '{-1, -1};
+    label = "bring-up";
+  endfunction
+
+  // Follow the flits at one transmit port, as sampled at this edge
+  function void watch_port(int s);
+    virtual pal_phy_if vif;
+    bit [31:0] header;
+    bit [PAL_CRED_ENTRY_W-1:0] entry;
+    int cls;
+    vif = env.chan.vif[s];
+    if (vif.rst_n !== 1'b1) begin
+      rotation[s] = -1;
+      wire_beats[s] = 0;
+      return;
+    end
+
+    // The PHY takes no beat at an edge that samples the link down
+    if (vif.link_up !== 1'b1 && link_seen[s]) cut_at_fall[s] = wire_beats[s] != 0;
+    link_seen[s] = vif.link_up === 1'b1;
+    if (vif.link_up !== 1'b1 && vif.tx_valid === 1'b1 && vif.tx_start === 1'b1) begin
+      on_start[s] = 1;
+      landings++;
+    end
+    if (vif.link_up !== 1'b1 || vif.tx_valid !== 1'b1) begin
+      wire_beats[s] = 0;
+      return;
+    end
+
+    // First beat sent: a normal flit takes one step of the round robin
+    if (vif.tx_start) begin
+      header = vif.tx_data[31:0];
+      wire_normal[s] = header[PAL_HDR_SLOTS_LSB+:4] != 0 ||
+          header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_NORMAL;
+      wire_beats[s] = 1;
+      if (wire_normal[s]) begin
+        wire_entry[s] = rotation[s];
+        if (rotation[s] >= 0) rotation[s] = (rotation[s] + 1) % PAL_CLASSES;
+        normal_start[s] = now();
+        normal_starts[s]++;
+      end
+      return;
+    end
+    if (wire_beats[s] == 0) return;
+    wire_beats[s]++;
+    if (wire_beats[s] < PAL_FLIT_BEATS) return;
+
+    // Last beat: entry 0 against the round robin
+    wire_beats[s] = 0;
+    if (!wire_normal[s]) return;
+    entry = vif.tx_data[8*(PAL_CRED_BYTE-(PAL_FLIT_BEATS-1)*PAL_BEAT_BYTES)+:PAL_CRED_ENTRY_W];
+    cls = entry[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+    if (first_due[s]) begin
+      first_due[s] = 0;
+      first_seen[s] = cls;
+      first_want[s] = wire_entry[s];
+    end
+    if (wire_entry[s] >= 0 && cls != wire_entry[s]) begin
+      rotation_misses++;
+      fail($sformatf(
+           "%s: %s flit started at %0d names class %0d in entry 0, the round robin of the flits whose first beat was sent is at class %0d",
+           label, env.side_name[s], normal_start[s], cls, wire_entry[s]), "entry 0 rotation");
+    end
+    rotation[s] = (cls + 1) % PAL_CLASSES;
+  endfunction
+
+  task watch_rotation();
+    forever begin
+      @(posedge env.clk_vif.clk);
+      for (int s = 0; s < SIDES; s++) watch_port(s);
+    end
+  endtask
+
+  // Registers of both bridges for this test
+  task set_registers(int interval);
+    for (int s = 0; s < SIDES; s++) begin
+      if (!env.regs[s].randomize() with {
+            retrain_limit == 255;
+            coal_bound == BOUND;
+            refresh == interval;
+          })
+        fail("registers failed to randomize");
+      env.apply_regs(s);
+    end
+  endtask
+
+  // Wait for an edge that samples a first beat at a side's transmit port
+  task wait_start(int s, output longint start);
+    virtual pal_phy_if vif;
+    vif = env.chan.vif[s];
+    do cycles(1); while (!(vif.link_up && vif.tx_valid && vif.tx_start));
+    start = now();
+  endtask
+
+  // Drop the link at both ends so that edge fall is the first to sample it
+  // low; returns at that edge
+  task drop_link(longint fall);
+    while (now() < fall - 1) cycles(1);
+    on_start = '{0, 0};
+    env.chan.phy_hold = 1;
+    env.chan.set_link(0);
+    env.cov.hit(CP_LINK_LOSS);
+    cycles(1);
+    if (now() != fall) fail($sformatf("%s: the link fell at edge %0d, wanted %0d", label, now(), fall));
+  endtask
+
+  // Raise the link so that edge up, length cycles after the fall, is the
+  // first to sample it high
+  task raise_link(int length, output longint up);
+    cycles(length - 1);
+    env.chan.set_link(1);
+    up = now() + 1;
+    env.chan.linkup_cycle = up;
+    env.chan.phy_hold = 0;
+    first_due = '{1, 1};
+  endtask
+
+  // Entry 0 of the first normal flit of each side after link-up
+  function void report_first(longint up);
+    string text[SIDES];
+    for (int s = 0; s < SIDES; s++)
+      if (first_due[s]) text[s] = $sformatf("%s sent no normal flit", env.side_name[s]);
+      else
+        text[s] = $sformatf("%s's first normal flit names class %0d (round robin at %0d)",
+                            env.side_name[s], first_seen[s], first_want[s]);
+    for (int s = 0; s < SIDES; s++)
+      if (on_start[s]) text[s] = {text[s], " after a first beat at the fall"};
+    progress($sformatf("%s: link up at %0d, %s, %s", label, up, text[0], text[1]));
+  endfunction
+
+  // Falls under full load both ways, at each phase of the flits of A and
+  // of B; phase 0 is the edge at which the next flit's first beat would be
+  // sampled
+  task loaded_falls();
+    load(0, 100, 6);
+    load(1, 100, 6);
+    cycles(2000);
+    for (int who = 0; who < SIDES; who++)
+      for (int phase = 0; phase < PAL_FLIT_BEATS; phase++)
+        for (int length = 1; length <= 3; length++) begin
+          longint start;
+          longint up;
+          wait_start(who, start);
+          label = $sformatf("full load, fall %0d cycles after a first beat of %s, %0d low",
+                            PAL_FLIT_BEATS + phase, env.side_name[who], length);
+          drop_link(start + PAL_FLIT_BEATS + phase);
+          raise_link(length, up);
+          cycles(300);
+          report_first(up);
+        end
+    load(0, 0);
+    load(1, 0);
+    settle();
+  endtask
+
+  // Hold one cell of each of classes 0 to 3 at B's egress, with the link
+  // otherwise idle and every total on the wire
+  task hold_cells();
+    longint start;
+    bit held;
+    set_registers(REFRESH_SETTLE);
+    xoff(1, 8'h0F);
+    for (int c = 0; c < CLASSES; c++) begin
+      env.drv[0].allow_packets(c, 1);
+      load_class(0, c, 100, 1);
+    end
+    start = now();
+    do begin
+      cycles(1);
+      held = 1;
+      for (int c = 0; c < CLASSES; c++) if (env.model[1].acc_cell[c].size() == 0) held = 0;
+    end while (!held && now() - start < 2000);
+    if (!held) fail("the four cells did not reach B's receive buffer within 2000 cycles");
+    for (int c = 0; c < CLASSES; c++) load_class(0, c, 0, 1);
+    cycles(400);
+
+    // Stop the refresh flits once each total has had its turn in entry 0
+    set_registers(REFRESH_OFF);
+    cycles(60);
+    for (int s = 0; s < SIDES; s++)
+      for (int c = 0; c < PAL_CLASSES; c++)
+        if (env.chan.last_total_known[s][c] &&
+            env.chan.last_total[s][c] != PAL_TOTAL_W'(env.model[s].delivered[c]))
+          fail($sformatf("%s class %0d total %0d not sent in 400 cycles of refresh flits every %0d cycles (last sent %0d)",
+                         env.side_name[s], c, env.model[s].delivered[c], REFRESH_SETTLE,
+                         env.chan.last_total[s][c]), "refresh");
+  endtask
+
+  // First flit of side s from edge from on that carries a class total at
+  // or past want; -1 when none did
+  function longint carried(int s, int cls, int want, longint from);
+    pal_phy_channel chan;
+    chan = env.chan;
+    for (int i = 0; i < chan.total_cycle[s].size(); i++)
+      if (chan.total_cycle[s][i] >= from && chan.total_class[s][i] == cls &&
+          PAL_TOTAL_W'(chan.total_value[s][i] - want) < 2048)
+        return chan.total_cycle[s][i];
+    return -1;
+  endfunction
+
+  // Release the four classes two cycles apart. With a fall, drop the link
+  // at lead + offset cycles after the release, note the totals that
+  // changed and never left in a whole flit, and check that each leaves
+  // within COAL_BOUND + 12 cycles of link-up.
+  task idle_episode(bit with_fall, int offset, int length, inout longint lead);
+    longint released;
+    longint fall;
+    longint up;
+    int starts;
+    int want[SIDES][PAL_CLASSES];
+    bit pending[SIDES][PAL_CLASSES];
+    pal_phy_channel chan;
+    chan = env.chan;
+    hold_cells();
+    for (int s = 0; s < SIDES; s++) begin
+      chan.total_cycle[s].delete();
+      chan.total_class[s].delete();
+      chan.total_value[s].delete();
+      chan.log_totals[s] = 1;
+    end
+    label = with_fall ?
+        $sformatf("idle link, fall %0d cycles after the release (offset %0d), %0d low",
+                  lead + offset, offset, length) : "idle link, no fall";
+    starts = normal_starts[1];
+    released = now();
+    fork
+      for (int c = 0; c < CLASSES; c++) begin
+        xoff_class(1, c, 0);
+        cycles(2);
+      end
+      if (with_fall) begin
+        // Nothing leaves at the edge of the fall, so the totals on the
+        // wire are those of the edges before it
+        fall = released + lead + offset;
+        drop_link(fall);
+        for (int s = 0; s < SIDES; s++) begin
+          for (int c = 0; c < PAL_CLASSES; c++) begin
+            want[s][c] = env.model[s].delivered[c];
+            pending[s][c] = chan.last_total_known[s][c] ?
+                PAL_TOTAL_W'(want[s][c] - chan.last_total[s][c]) inside {[1 : 2047]} :
+                want[s][c] != 0;
+          end
+        end
+        raise_link(length, up);
+      end
+    join
+
+    // Without a fall, time B's first normal flit after the release
+    if (!with_fall) begin
+      while (normal_starts[1] == starts && now() - released < 400) cycles(1);
+      if (normal_starts[1] == starts) fail("B sent no normal flit within 400 cycles of the release");
+      lead = normal_start[1] - released;
+      progress($sformatf("%s: B's first normal flit started %0d cycles after the release", label,
+                         lead));
+      cycles(300);
+      return;
+    end
+
+    // Every total that changed before the fall leaves within the bound
+    cycles(BOUND + COAL_LATENCY_MAX + 200);
+    report_first(up);
+    for (int s = 0; s < SIDES; s++) begin
+      if (cut_at_fall[s]) begin
+        progress($sformatf("%s: a flit of %s was cut after its first beat, so its totals are not timed",
+                           label, env.side_name[s]));
+        continue;
+      end
+      for (int c = 0; c < PAL_CLASSES; c++) begin
+        longint sent;
+        if (!pending[s][c]) continue;
+        idle_checked++;
+        sent = carried(s, c, want[s][c], up);
+        if (sent >= 0)
+          progress($sformatf("%s: %s class %0d total %0d, pending at the fall, left %0d cycles after link-up (limit %0d)",
+                             label, env.side_name[s], c, want[s][c], sent - up,
+                             BOUND + COAL_LATENCY_MAX));
+        if (sent < 0 || sent - up > BOUND + COAL_LATENCY_MAX) begin
+          bound_misses++;
+          fail($sformatf(
+               "%s: %s class %0d total %0d changed before the fall (last sent %0d) and %s",
+               label, env.side_name[s], c, want[s][c],
+               chan.last_total_known[s][c] ? int'(chan.last_total[s][c]) : -1,
+               sent < 0 ? $sformatf("was still unsent %0d cycles after link-up", now() - up) :
+                          $sformatf("left %0d cycles after link-up, limit %0d", sent - up,
+                                    BOUND + COAL_LATENCY_MAX)), "coalescing bound after a fall");
+        end
+      end
+    end
+    for (int s = 0; s < SIDES; s++) chan.log_totals[s] = 0;
+    cycles(200);
+  endtask
+
+  // Falls on an idle link at offsets around the first-beat edge of the
+  // control flit that carries the released totals
+  task idle_falls();
+    longint lead;
+    load(0, 0);
+    load(1, 0);
+    cycles(200);
+    lead = 0;
+    idle_episode(0, 0, 0, lead);
+    for (int offset = -2; offset <= 5; offset++)
+      for (int length = 1; length <= 3; length++) idle_episode(1, offset, length, lead);
+    if (idle_checked == 0) fail("no total was pending at any fall on the idle link", "sweep");
+    xoff(1, 0);
+  endtask
+
+  virtual task body();
+    fork
+      watch_rotation();
+    join_none
+    set_registers(PAL_RST_REFRESH);
+    loaded_falls();
+    idle_falls();
+    progress($sformatf("%0d falls on a first beat, %0d entry 0 misses, %0d totals timed after idle falls, %0d late",
+                       landings, rotation_misses, idle_checked, bound_misses));
+    if (landings == 0) fail("no fall landed on the first beat of a flit", "sweep");
+    for (int s = 0; s < SIDES; s++) begin
+      if (!env.regs[s].randomize()) fail("registers failed to randomize");
+      env.apply_regs(s);
+    end
+    load(0, 30, 4);
+    load(1, 30, 4);
+    cycles(1000);
+    drain();
+  endtask
+endclass

@@ -887,3 +887,240 @@ class pal_test_reinit_in_flush extends pal_test_base;
     drain();
   endtask
 endclass
+
+// A re-inited by software under 60% load both ways, and CTRL.REINIT of B
+// written to take effect at an edge from the last beat of A's INIT at B's
+// receive port to seven cycles later
+class pal_test_reinit_at_init extends pal_test_base;
+  localparam int OFFSETS = 8;
+  localparam int STALE = 12;
+
+  // INIT and INIT_ACK flits that B starts, and the INITs that reach B's
+  // receive port: edge of the first beat and header
+  bit watching;
+  string order[OFFSETS];
+  longint sent_edge[$];
+  bit [31:0] sent_header[$];
+  longint arrive_edge[$];
+  bit [31:0] arrive_header[$];
+
+  function new(string name, pal_env env);
+    super.new(name, env);
+    need = '{CP_PEER_FLUSH};
+  endfunction
+
+  function bit init_kind(bit [31:0] header);
+    return header[PAL_HDR_SLOTS_LSB+:4] == 0 && (header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT ||
+                                                 header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT_ACK);
+  endfunction
+
+  function string describe(bit [31:0] header);
+    if (header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT)
+      return $sformatf("INIT(%0d)", header[PAL_HDR_SEQ_LSB+:PAL_TAG_W]);
+    return $sformatf("INIT_ACK(%0d, echo %0d)", header[PAL_HDR_SEQ_LSB+:PAL_TAG_W],
+                     header[PAL_HDR_ACK_LSB+:PAL_TAG_W]);
+  endfunction
+
+  task watch_b();
+    virtual pal_phy_if vif;
+    vif = env.chan.vif[1];
+    forever begin
+      @(posedge env.clk_vif.clk);
+      if (!watching) continue;
+      if (vif.link_up && vif.tx_valid && vif.tx_start && init_kind(vif.tx_data[31:0])) begin
+        sent_edge.push_back(now());
+        sent_header.push_back(vif.tx_data[31:0]);
+      end
+      if (vif.link_up && vif.rx_valid && vif.rx_start && init_kind(vif.rx_data[31:0]) &&
+          vif.rx_data[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT) begin
+        arrive_edge.push_back(now());
+        arrive_header.push_back(vif.rx_data[31:0]);
+      end
+    end
+  endtask
+
+  task read_tags(int s, output bit [31:0] tags);
+    env.apb[s].read(PAL_REG_TAGS, tags);
+  endtask
+
+  task one_collision(int offset);
+    bit [31:0] tags_before[SIDES];
+    bit [31:0] tags_after[SIDES];
+    bit [31:0] tags_early;
+    bit [31:0] irq;
+    bit [PAL_TAG_W-1:0] peer;
+    bit [PAL_TAG_W-1:0] own;
+    longint last;
+    longint target;
+    longint answer;
+    int grown;
+    string label;
+    string flits;
+    string kind;
+    for (int s = 0; s < SIDES; s++) read_tags(s, tags_before[s]);
+    env.apb[1].write(PAL_REG_IRQ_STATUS, (1 << PAL_IRQ_W) - 1);
+    sent_edge.delete();
+    sent_header.delete();
+    arrive_edge.delete();
+    arrive_header.delete();
+    watching = 1;
+    label = $sformatf("offset %0d", offset);
+    fork
+      sw_reinit(0);
+      begin
+        virtual pal_phy_if vif;
+        longint start;
+        bit arrived;
+        vif = env.chan.vif[1];
+        start = now();
+        do begin
+          cycles(1);
+          arrived = vif.link_up && vif.rx_valid && vif.rx_start &&
+              vif.rx_data[PAL_HDR_SLOTS_LSB+:4] == 0 &&
+              vif.rx_data[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT;
+        end while (!arrived && now() - start < 400);
+        if (!arrived) begin
+          fail($sformatf("%s: no INIT from A reached B within 400 cycles", label));
+          last = now();
+        end else begin
+          // Queue B's write at the negedge before its setup edge, so that
+          // its access phase ends at edge target
+          last = now() + PAL_FLIT_BEATS - 1;
+          target = last + offset;
+          while (now() < target - 3) cycles(1);
+          @(negedge env.clk_vif.clk);
+          env.software_reinit(1);
+          if (env.apb[1].last_start != target - 2)
+            fail($sformatf("%s: B's write started its setup at edge %0d, wanted %0d", label,
+                           env.apb[1].last_start, target - 2));
+
+          // TAGS of B before A's next INIT can arrive
+          while (now() < last + STALE + 1) cycles(1);
+          @(negedge env.clk_vif.clk);
+          read_tags(1, tags_early);
+        end
+      end
+    join
+    wait_both_active(HANDSHAKE_MAX + 400);
+    cycles(100);
+    watching = 0;
+    for (int s = 0; s < SIDES; s++) read_tags(s, tags_after[s]);
+    env.apb[1].read(PAL_REG_IRQ_STATUS, irq);
+    if (arrive_edge.size() == 0) return;
+
+    // Summary of the episode
+    peer = arrive_header[0][PAL_HDR_SEQ_LSB+:PAL_TAG_W];
+    own = tags_before[1][PAL_TAG_W-1:0] + 1;
+    grown = PAL_TAG_W'(tags_after[1][PAL_TAG_W-1:0] - tags_before[1][PAL_TAG_W-1:0]);
+    flits = "";
+    foreach (sent_edge[i])
+      flits = {flits, $sformatf(" %s at %0d", describe(sent_header[i]), sent_edge[i] - last)};
+    progress($sformatf(
+             "%s: A's INIT(%0d) last beat at B at %0d, B's write at %0d; B's own tag %0d to %0d, PEER_INIT %0d, TAGS %0d cycles after the INIT: own %0d peer %0d valid %0d; B sent%s",
+             label, peer, last, target, tags_before[1][PAL_TAG_W-1:0],
+             tags_after[1][PAL_TAG_W-1:0], irq[PAL_IRQ_PEER_INIT_BIT], STALE + 1,
+             tags_early[PAL_TAG_W-1:0], tags_early[16+:PAL_TAG_W], tags_early[31], flits));
+
+    // Order at B of the write and the use of the INIT
+    if (!irq[PAL_IRQ_PEER_INIT_BIT] && sent_header.size() > 0 &&
+        sent_header[0][PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT && tags_early[31] &&
+        tags_early[16+:PAL_TAG_W] == peer)
+      order[offset] = "write first";
+    else if (irq[PAL_IRQ_PEER_INIT_BIT] && sent_header.size() > 0 &&
+             sent_header[0][PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT_ACK)
+      order[offset] = "INIT first";
+    else order[offset] = "same edge";
+    progress($sformatf("%s: %s", label, order[offset]));
+    kind = order[offset] == "same edge" ? "re-init and INIT in one cycle" : "re-init near INIT";
+
+    if (PAL_TAG_W'(tags_after[0][PAL_TAG_W-1:0] - tags_before[0][PAL_TAG_W-1:0]) != 1)
+      fail($sformatf("%s: A's own tag went from %0d to %0d, expected one new tag", label,
+                     tags_before[0][PAL_TAG_W-1:0], tags_after[0][PAL_TAG_W-1:0]),
+           kind);
+    check_tags();
+
+    // A write after the flush of an INIT taken in ACTIVE has ended is a
+    // second re-init
+    if (grown == 2 && irq[PAL_IRQ_PEER_INIT_BIT]) begin
+      progress($sformatf("%s: B's write came after its flush had ended, a second re-init", label));
+      return;
+    end
+    if (grown != 1) begin
+      fail($sformatf("%s: B's own tag went from %0d to %0d, expected one new tag", label,
+                     tags_before[1][PAL_TAG_W-1:0], tags_after[1][PAL_TAG_W-1:0]), kind);
+      return;
+    end
+
+    // The peer tag is recorded at once
+    if (!tags_early[31] || tags_early[16+:PAL_TAG_W] != peer || tags_early[PAL_TAG_W-1:0] != own)
+      fail($sformatf(
+           "%s: TAGS of B %0d cycles after the last beat of A's INIT(%0d): own %0d peer %0d valid %0d, expected own %0d peer %0d valid 1",
+           label, STALE + 1, peer, tags_early[PAL_TAG_W-1:0], tags_early[16+:PAL_TAG_W],
+           tags_early[31], own, peer), kind);
+
+    // Past the stale window B answers INIT_ACK(own, peer), never INIT
+    answer = -1;
+    foreach (sent_edge[i]) begin
+      bit [31:0] header;
+      header = sent_header[i];
+      if (answer < 0 && header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT_ACK &&
+          header[PAL_HDR_ACK_LSB+:PAL_TAG_W] == peer)
+        answer = sent_edge[i];
+      if (sent_edge[i] > last + STALE &&
+          (header[PAL_HDR_CLASS_LSB+:3] != PAL_CTRL_INIT_ACK ||
+           header[PAL_HDR_SEQ_LSB+:PAL_TAG_W] != own || header[PAL_HDR_ACK_LSB+:PAL_TAG_W] != peer))
+        fail($sformatf("%s: B sent %s %0d cycles after the last beat of A's INIT(%0d), expected INIT_ACK(%0d, echo %0d)",
+                       label, describe(header), sent_edge[i] - last, peer, own, peer),
+             kind);
+    end
+
+    // The answer goes at once or in the next INIT period, not after A's next INIT
+    if (answer < 0)
+      fail($sformatf("%s: B never answered A's INIT(%0d) with INIT_ACK", label, peer),
+           kind);
+    else if (answer > last + STALE + PAL_INIT_PERIOD)
+      fail($sformatf("%s: B's INIT_ACK echoing %0d started %0d cycles after the last beat of A's INIT, limit %0d",
+                     label, peer, answer - last, STALE + PAL_INIT_PERIOD), kind);
+  endtask
+
+  // The sweep must hold a write before B's use of the INIT and one after it
+  function void report_sweep();
+    int last_write;
+    int first_init;
+    last_write = -1;
+    first_init = OFFSETS;
+    foreach (order[i]) begin
+      if (order[i] == "write first") last_write = i;
+      if (order[i] == "INIT first" && first_init == OFFSETS) first_init = i;
+    end
+    if (last_write < 0 || first_init == OFFSETS || last_write > first_init) begin
+      fail($sformatf("the offsets do not span B's use of A's INIT (last write first %0d, first INIT first %0d)",
+                     last_write, first_init), "offset sweep");
+      return;
+    end
+    if (first_init - last_write == 2)
+      progress($sformatf("the write at offset %0d met B's use of A's INIT at the same edge",
+                         last_write + 1));
+    else if (first_init - last_write > 2)
+      progress($sformatf("the writes at offsets %0d to %0d met B's use of A's INIT at the same edge",
+                         last_write + 1, first_init - 1));
+    else
+      progress($sformatf("the write at offset %0d met B's use of A's INIT at the same edge or followed it",
+                         first_init));
+  endfunction
+
+  virtual task body();
+    fork
+      watch_b();
+    join_none
+    load(0, 60, 4);
+    load(1, 60, 4);
+    cycles(1000);
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      one_collision(offset);
+      cycles(1500);
+    end
+    report_sweep();
+    drain();
+  endtask
+endclass

@@ -55,6 +55,8 @@ package pal_tests_pkg;
     pal_test_flush_ack_range flush_ack_range;
     pal_test_reinit_in_flush reinit_in_flush;
     pal_test_coal_due coal_due;
+    pal_test_fall_fields fall_fields;
+    pal_test_reinit_at_init reinit_at_init;
     case (name)
       "smoke": begin
         smoke = new(name, env);
@@ -215,6 +217,14 @@ package pal_tests_pkg;
       "coal_due": begin
         coal_due = new(name, env);
         return coal_due;
+      end
+      "fall_fields": begin
+        fall_fields = new(name, env);
+        return fall_fields;
+      end
+      "reinit_at_init": begin
+        reinit_at_init = new(name, env);
+        return reinit_at_init;
       end
       default: return null;
     endcase
