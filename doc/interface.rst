@@ -792,7 +792,9 @@ the peer's tag, and INIT_ACK (own tag, echo = peer tag, active = 0) once it
 does. It sends the first one at once on entering INIT, and it answers a
 newly learnt peer tag in the next 32-cycle slot. An INIT or INIT_ACK that
 starts within 12 cycles after the last beat of a received INIT or INIT_ACK
-may still carry the content from before it.
+may still carry the content from before it. The first flit after entry to
+INIT is formed on entry, so it carries only a peer tag recorded by then,
+however late it starts.
 
 .. list-table::
    :header-rows: 1

@@ -657,7 +657,9 @@ Tests
        made. TAGS of B, read 13 cycles after that beat, holds A's tag
        with PEER_VALID. Every INIT or INIT_ACK that B starts more than
        12 cycles after that beat is INIT_ACK with B's new tag and A's
-       tag, and the first one that echoes A's tag starts within 44
+       tag, except the first flit after a write that took effect before
+       B used the INIT, which is formed on entry to INIT. The first
+       INIT_ACK that echoes A's tag starts within 44
        cycles of it. The offsets must include a write that takes effect
        before B uses the INIT and one after, and the test names the
        offset at which the two meet.

@@ -1058,7 +1058,9 @@ class pal_test_reinit_at_init extends pal_test_base;
            label, STALE + 1, peer, tags_early[PAL_TAG_W-1:0], tags_early[16+:PAL_TAG_W],
            tags_early[31], own, peer), kind);
 
-    // Past the stale window B answers INIT_ACK(own, peer), never INIT
+    // Past the stale window B answers INIT_ACK(own, peer), never INIT. The
+    // first flit after a re-init that came before B used the INIT was
+    // formed on entry to INIT, so it may be an INIT.
     answer = -1;
     foreach (sent_edge[i]) begin
       bit [31:0] header;
@@ -1066,7 +1068,7 @@ class pal_test_reinit_at_init extends pal_test_base;
       if (answer < 0 && header[PAL_HDR_CLASS_LSB+:3] == PAL_CTRL_INIT_ACK &&
           header[PAL_HDR_ACK_LSB+:PAL_TAG_W] == peer)
         answer = sent_edge[i];
-      if (sent_edge[i] > last + STALE &&
+      if (!(i == 0 && order[offset] == "write first") && sent_edge[i] > last + STALE &&
           (header[PAL_HDR_CLASS_LSB+:3] != PAL_CTRL_INIT_ACK ||
            header[PAL_HDR_SEQ_LSB+:PAL_TAG_W] != own || header[PAL_HDR_ACK_LSB+:PAL_TAG_W] != peer))
         fail($sformatf("%s: B sent %s %0d cycles after the last beat of A's INIT(%0d), expected INIT_ACK(%0d, echo %0d)",
