@@ -514,10 +514,10 @@ cells after layout, buffers and tap cells included.
      - 75,443.1
      - 40%
    * - lnk
-     - 7,636
-     - 1,037.8
+     - 7,691
+     - 1,041.8
      - 0
-     - 2,737.2
+     - 2,741.3
      - 40%
 
 The core utilization of each unit is set in ``syn/config.mk``. The
@@ -595,14 +595,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 207.2
      - 93.0
    * - lnk
-     - 669.4
-     - 1,349.6
-     - 57.4
-     - 29.8
-     - 1,603.9
-     - 1,795.2
-     - 67.2
-     - 45.1
+     - 773.1
+     - 1,390.6
+     - 57.6
+     - 29.3
+     - 1,701.8
+     - 1,844.6
+     - 93.5
+     - 52.5
 
 Routing, the earliest change of an output to a neighbouring unit at the
 fast corner, and the proof:
@@ -660,11 +660,11 @@ fast corner, and the proof:
      - 13 min
      - PASS
    * - lnk
-     - 7,316 of 7,316
+     - 7,371 of 7,371
      - 0
-     - 114.9
+     - 115.6
      - Equal
-     - 1 min
+     - 2 min
      - PASS
 
 No unit has an antenna violation. The wall time is that of the make

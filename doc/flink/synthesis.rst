@@ -116,10 +116,9 @@ Layout results
 
 Measured by ``make flpnr-<unit> SYN_THREADS=2`` for each of the six units,
 on the RTL in this tree and with the constraints and settings in ``syn/``.
-``dec``, ``tx`` and ``rpl`` were laid out before the last changes to link
-control, the receive sequencer and the encoder, and ``lnk`` and ``rx``
-before the last change to the encoder. None of these changes touched
-their RTL or the shared files. Cells are the standard cells after layout, with
+``dec``, ``tx``, ``rpl`` and ``rx`` were laid out before the last changes
+to link control and the encoder, which touched neither their RTL nor a
+file they include. Cells are the standard cells after layout, with
 buffers and tap cells. Slack is in ps, area in um2.
 
 .. list-table::
@@ -144,10 +143,10 @@ buffers and tap cells. Slack is in ps, area in um2.
      - 18,445.4
      - 40%
    * - ``lnk``
-     - 5,187
-     - 657.2
+     - 5,261
+     - 669.6
      - 0
-     - 1,818.5
+     - 1,847.5
      - 40%
    * - ``tx``
      - 32,037
@@ -201,14 +200,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 126.6
      - 60.5
    * - ``lnk``
-     - 634.6
-     - 1,322.5
-     - 39.8
-     - 28.3
-     - 1,745.4
-     - 1,857.3
-     - 78.3
-     - 47.1
+     - 729.6
+     - 1,369.7
+     - 39.6
+     - 26.5
+     - 1,783.4
+     - 1,880.6
+     - 75.1
+     - 48.2
    * - ``tx``
      - 824.3
      - 1,172.4
@@ -255,7 +254,7 @@ fast corner, and the proof:
      - 0
      - 117.5
      - Equal
-     - 1 min
+     - 2 min
      - PASS
    * - ``dec``
      - 65,212 of 65,212
@@ -265,11 +264,11 @@ fast corner, and the proof:
      - 10 min
      - PASS
    * - ``lnk``
-     - 5,043 of 5,043
+     - 5,115 of 5,115
      - 0
-     - 106.4
+     - 107.6
      - Equal
-     - 1 min
+     - 2 min
      - PASS
    * - ``tx``
      - 34,150 of 34,150
