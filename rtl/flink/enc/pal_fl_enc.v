@@ -110,7 +110,7 @@ module pal_fl_enc (
   output reg fe_ev_replayed;
 
   // Boundary state
-  reg ready_q;
+  reg open_q;
   reg run_q;
   reg flow_q;
   reg [PAL_FL_BEAT_W-1:0] beat_q;
@@ -125,7 +125,9 @@ module pal_fl_enc (
 
   // A boundary is open when no flit is in progress or its last source beat
   // arrives now. A flit in progress always completes, even across a flush.
-  wire boundary = ready_q & ~fk_flush & (~run_q | (beat_q == LAST_BEAT));
+  // open_q holds that condition a cycle ahead, because the choice behind it
+  // reaches the NAK queue and the beat counter drives hundreds of pins.
+  wire boundary = open_q & ~fk_flush;
 
   // Send no beat of a flit whose first beat would leave in or just after a
   // cycle with the link down. It was bound before the link control saw the
@@ -224,13 +226,16 @@ module pal_fl_enc (
   // Boundary and beat sequencing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q <= 1'b0;
+      open_q  <= 1'b0;
       run_q   <= 1'b0;
       flow_q  <= 1'b0;
       beat_q  <= FIRST_BEAT;
       kind_q  <= KIND_GEN;
     end else begin
-      ready_q <= 1'b1;
+      if (pick_any) open_q <= 1'b0;
+      else if (run_q) open_q <= (beat_q == LAST_BEAT) | (beat_q == LAST_BEAT - 1'b1);
+      else open_q <= 1'b1;
+
       if (pick_any) begin
         run_q  <= 1'b1;
         flow_q <= pick_flow;
