@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 212.0
+     - 166.0
    * - Worst path slack before buffering
-     - 82.6
+     - -157.6
    * - Total negative slack before buffering
-     - 0
+     - -12,523.3
    * - Cells
-     - 94,172
+     - 94,320
    * - Registers
-     - 15,349
+     - 15,362
    * - Cell area
-     - 47,336.7
+     - 47,346.7
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,24 +51,27 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 186.9
+     - 266.7
    * - ``u_enc``
-     - 995.4
+     - 1,059.1
    * - ``u_lnk``
-     - 464.8
+     - 492.3
    * - ``u_rpl``
-     - 82.6
+     - 146.4
    * - ``u_rx``
-     - 244.9
+     - -157.6
    * - ``u_tx``
-     - 306.8
+     - 372.0
 
-On the layout estimate the worst path runs from the encoder's run
-register (``u_enc.run_q``), whose net reaches 362 pins, into the entries
-of the receive sequencer's NAK queue (``u_rx.u_nakq``). Before buffering
-the worst path runs from link control's flush copy for the replay
-controller (``u_lnk.fk_flush_rpl``) into the replay controller's
-``fr_rpl_seq``, 27 cells deep.
+On the layout estimate the worst path runs from link control's state
+(``u_lnk.fk_active``) through the encoder's choice at a flit boundary into
+the entries of the receive sequencer's NAK queue (``u_rx.u_nakq``), which
+the choice pops. Before buffering the worst path runs from link control's
+flush copy for the encoder (``u_lnk.fk_flush_enc``) along the same route,
+36 cells deep, and misses by 157.6 ps, because the choice fans out to
+over a hundred pins before any buffer is placed. The figures before
+buffering move by a hundred ps or more between runs on nearly the same
+RTL. Every unit laid out alone meets timing at both corners.
 
 Layout
 ------
@@ -131,10 +134,10 @@ buffers and tap cells. Slack is in ps, area in um2.
      - Die area
      - Utilization
    * - ``enc``
-     - 6,258
-     - 783.6
+     - 6,233
+     - 767.8
      - 0
-     - 2,781.2
+     - 2,775.1
      - 25%
    * - ``dec``
      - 59,146
@@ -182,14 +185,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - Removal WC
      - Removal BC
    * - ``enc``
-     - 389.6
-     - 947.4
-     - 28.6
-     - 19.9
-     - 1,769.3
-     - 1,871.9
-     - 50.9
-     - 30.9
+     - 419.4
+     - 951.8
+     - 27.8
+     - 18.8
+     - 1,801.8
+     - 1,895.1
+     - 63.4
+     - 37.1
    * - ``dec``
      - 821.6
      - 1,437.7
@@ -250,11 +253,11 @@ fast corner, and the proof:
      - Wall time
      - Result
    * - ``enc``
-     - 7,420 of 7,420
+     - 7,396 of 7,396
      - 0
-     - 117.5
+     - 112.5
      - Equal
-     - 2 min
+     - 1 min
      - PASS
    * - ``dec``
      - 65,212 of 65,212
