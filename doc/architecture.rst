@@ -483,17 +483,22 @@ Packer, coalescer (``pal_coal``) and link control
      - Header ack, NAK flag and the two credit entries for the next flit.
    * - ``pk_fields_take``
      - Pulse in the cycle in which the header of a data or normal control
-       flit is in the beat stage and the packer latches the four fields
-       above into it. The header beat is driven at the end of that cycle
-       unless ``phy_link_up`` is low in it or it is the first cycle of
-       RETRAIN or FAILED after ACTIVE, and in either case the packer drops
-       the flit. The coalescer samples both conditions itself and takes the
-       fields only with a header that leaves, also one that a link fall
-       then cuts short. A take clears the NAK and the owed ack, advances
-       the credit rotation, restarts the ack and refresh timers and
-       restarts the wait of the two classes carried. Every other pending
-       total keeps its wait. The fields change no earlier than the next
-       cycle.
+       flit is in the beat stage and the packer binds the four fields
+       above to it. The packer drives the header beat in the next cycle
+       unless ``phy_link_up`` is low in this one or it is the first cycle
+       of RETRAIN or FAILED after ACTIVE. The coalescer keeps the fields it
+       offered in the bind cycle and takes them at the edge that ends the
+       header beat, when ``phy_tx_flit_start`` is high and that edge
+       samples ``phy_link_up`` high. A header beat that the PHY refuses,
+       or that the packer drops, therefore takes nothing, and a flit whose
+       header beat was accepted takes even when a link fall then cuts it
+       short. A header bound in a flush cycle takes nothing. A take marks
+       the ack and the two totals carried as sent, clears the NAK and the
+       owed ack, advances the credit rotation, restarts the ack and
+       refresh timers and restarts the wait of the two classes carried.
+       Every other pending total keeps its wait, and a NAK request or a
+       duplicate that arrives in the bind cycle or later stays owed. The
+       fields change from the cycle after the take.
    * - ``co_ctrl_req``
      - A normal control flit is wanted (NAK pending, coalescing bound or
        refresh interval reached). It is sent only at a boundary where no
@@ -503,11 +508,13 @@ Packer, coalescer (``pal_coal``) and link control
    * - ``co_ctrl_more``
      - A due total is left out of the two credit entries now offered, so a
        control flit is wanted even after the next take. A flit takes the
-       fields 5 cycles after its commit, one cycle after the next flit
-       boundary, so at that boundary ``co_ctrl_req`` still counts what the
-       flit in the pipeline will carry. While the pipeline holds a flit the
-       packer commits a normal control flit on this signal instead, and
-       control flits can then leave 4 cycles apart.
+       fields 6 cycles after its commit (7 for a replayed flit with a start
+       offset), at least two cycles after the next flit boundary, so at
+       that boundary ``co_ctrl_req`` still counts what the flit in the
+       pipeline will carry. While the pipeline holds a flit, and from the
+       cycle in which a replayed flit starts from the hold until its take,
+       the packer commits a normal control flit on this signal instead.
+       Control flits can then leave 4 cycles apart.
    * - ``co_credit_avail[c]``
      - Far-end credit of class ``c`` in cells, never below zero or above the
        limit. It reflects ``pk_sent_*`` from the next cycle on.

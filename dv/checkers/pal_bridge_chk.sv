@@ -163,12 +163,13 @@ bind pal_bridge pal_bridge_chk #(
 module pal_bridge_fields_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         lk_flush,
     input logic         pk_fields_take,
     input logic         take,
-    input logic [  9:0] co_ack_seq,
+    input logic [  9:0] bound_ack,
+    input logic [ 31:0] bound_cred,
     input logic         co_nak,
-    input logic [ 15:0] co_cred0,
-    input logic [ 15:0] co_cred1,
+    input logic         phy_link_up,
     input logic         phy_tx_valid,
     input logic         phy_tx_flit_start,
     input logic [511:0] phy_tx_data,
@@ -179,38 +180,41 @@ module pal_bridge_fields_chk (
   wire init_start = phy_tx_flit_start && phy_tx_data[27:24] == 4'd0 && phy_tx_data[23:21] != 3'd0;
   wire normal_start = phy_tx_flit_start && !init_start;
 
-  logic normal_q;
+  logic taken_q;
   logic [31:0] cred_q;
 
-  // Keep the kind of the flit on the wire and the credit field taken for it
+  // Keep whether the flit on the wire took its fields, and the credit
+  // field that the take applied
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      normal_q <= 1'b0;
-      cred_q   <= '0;
+      taken_q <= 1'b0;
+      cred_q  <= '0;
     end else begin
-      if (phy_tx_flit_start) normal_q <= normal_start;
-      if (take) cred_q <= {co_cred1, co_cred0};
+      if (phy_tx_flit_start) taken_q <= take;
+      if (take) cred_q <= bound_cred;
     end
   end
 
-  // A take happens exactly with a normal flit's header beat leaving
+  // A take happens exactly at the edge that accepts a normal flit's header
+  // beat, unless the fields were bound in a flush cycle
   a_take_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> normal_start)
-  else $error("pal_bridge: fields taken for a flit whose header beat did not leave");
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> normal_start && phy_link_up)
+  else $error("pal_bridge: fields taken for a flit whose header beat the PHY did not accept");
 
   a_leave_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) normal_start |-> $past(take))
-  else $error("pal_bridge: normal flit left without a take of its fields");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      normal_start && phy_link_up && !$past(lk_flush) |-> take)
+  else $error("pal_bridge: PHY accepted a normal header beat without a take of its fields");
 
-  // The wire carries the fields that were taken
+  // The wire carries the fields that the take applies
   a_take_header :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |=> phy_tx_data[19:10] == $past(co_ack_seq) && phy_tx_data[20] == $past(co_nak))
+      take |-> phy_tx_data[19:10] == bound_ack && phy_tx_data[20] == $past(co_nak))
   else $error("pal_bridge: header ack or NAK differs from the fields taken");
 
   a_take_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pk_flit_sent && normal_q |-> phy_tx_valid && phy_tx_data[416+:32] == cred_q)
+      pk_flit_sent && taken_q |-> phy_tx_valid && phy_tx_data[416+:32] == cred_q)
   else $error("pal_bridge: credit field %h differs from the one taken, %h", phy_tx_data[416+:32],
               cred_q);
 
@@ -218,19 +222,24 @@ module pal_bridge_fields_chk (
   cover property (@(posedge clk) disable iff (!rst_n) take);
 
   c_header_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) pk_fields_take && !take);
+  cover property (@(posedge clk) disable iff (!rst_n) pk_fields_take ##1 !phy_tx_flit_start);
+
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) normal_start && !phy_link_up);
 
 endmodule
 
 bind pal_bridge pal_bridge_fields_chk u_pal_bridge_fields_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .lk_flush         (lk_flush),
     .pk_fields_take   (pk_fields_take),
     .take             (u_coal.take),
-    .co_ack_seq       (co_ack_seq),
+    .bound_ack        (u_coal.bound_ack),
+    .bound_cred       ({1'b1, u_coal.bound1_class, u_coal.bound1_total,
+                        1'b1, u_coal.bound0_class, u_coal.bound0_total}),
     .co_nak           (co_nak),
-    .co_cred0         (co_cred0),
-    .co_cred1         (co_cred1),
+    .phy_link_up      (phy_link_up),
     .phy_tx_valid     (phy_tx_valid),
     .phy_tx_flit_start(phy_tx_flit_start),
     .phy_tx_data      (phy_tx_data),

@@ -6,7 +6,16 @@ module pal_coal_chk (
     input logic        lk_flush,
     input logic [ 2:0] lk_state,
     input logic        rc_nak_req,
+    input logic        pk_fields_take,
+    input logic        phy_tx_flit_start,
+    input logic        phy_link_up,
     input logic        take,
+    input logic [ 2:0] take0_class,
+    input logic [ 2:0] take1_class,
+    input logic [11:0] take0_total,
+    input logic [11:0] take1_total,
+    input logic [ 9:0] bound_ack,
+    input logic [ 9:0] co_ack_seq,
     input logic        rb_release_valid,
     input logic [ 2:0] rb_release_class,
     input logic [87:0] lk_cfg_credit_limit,
@@ -60,7 +69,7 @@ module pal_coal_chk (
 
     // Count the cycles a total has waited since it changed or was carried
     logic [15:0] wait_q;
-    wire carried = take && (co_cred0[14:12] == c || co_cred1[14:12] == c);
+    wire carried = take && (take0_class == c || take1_class == c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) wait_q <= '0;
@@ -83,6 +92,26 @@ module pal_coal_chk (
         rb_release_valid && rb_release_class == c
     )));
   end
+
+  // A take happens at the edge that accepts the header beat of a flit that
+  // was bound in the cycle before, outside a flush, and applies the fields
+  // offered in that cycle
+  a_take_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> phy_tx_flit_start && phy_link_up && $past(pk_fields_take) && !$past(lk_flush));
+
+  a_accept_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n && pk_fields_take && !lk_flush) && phy_tx_flit_start && phy_link_up |-> take);
+
+  a_take_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> {take1_class, take1_total, take0_class, take0_total, bound_ack} ==
+      $past({co_cred1[14:0], co_cred0[14:0], co_ack_seq}));
+
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(pk_fields_take) && phy_tx_flit_start && !phy_link_up);
 
   // Both entries are always valid
   a_entries_valid :
@@ -162,7 +191,16 @@ bind pal_coal pal_coal_chk u_coal_chk (
     .lk_flush           (lk_flush),
     .lk_state           (lk_state),
     .rc_nak_req         (rc_nak_req),
+    .pk_fields_take     (pk_fields_take),
+    .phy_tx_flit_start  (phy_tx_flit_start),
+    .phy_link_up        (phy_link_up),
     .take               (take),
+    .take0_class        (take0_class),
+    .take1_class        (take1_class),
+    .take0_total        (take0_total),
+    .take1_total        (take1_total),
+    .bound_ack          (bound_ack),
+    .co_ack_seq         (co_ack_seq),
     .rb_release_valid   (rb_release_valid),
     .rb_release_class   (rb_release_class),
     .lk_cfg_credit_limit(lk_cfg_credit_limit),

@@ -152,9 +152,10 @@ module pal_pack_chk (
   a_fields_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pk_fields_take |=> !pk_fields_take);
 
-  // A marked header leaves at the next edge exactly when the link is up and
-  // link control does not stop the packer, the two conditions the coalescer
-  // takes the fields on. A flush never drops it.
+  // A marked header is driven in the next cycle exactly when the link is up
+  // and link control does not stop the packer in the marking cycle. The
+  // coalescer takes its fields only if the PHY accepts that beat. A flush
+  // never drops it.
   a_fields_header :
   assert property (@(posedge clk) disable iff (!rst_n)
       pk_fields_take |=> phy_tx_flit_start == $past(phy_link_up && !link_stop));
@@ -349,7 +350,9 @@ module pal_pack_beat_chk (
     input logic hold_store,
     input logic hold_sending,
     input logic [2:0] hold_count,
-    input logic pk_fields_take
+    input logic pk_fields_take,
+    input logic phy_tx_flit_start,
+    input logic fields_start
 );
 
   localparam logic [1:0] KIND_REPLAY = 2'd1;
@@ -381,6 +384,12 @@ module pal_pack_beat_chk (
   a_hold_fields :
   assert property (@(posedge clk) disable iff (!rst_n) hold_go |=> pk_fields_take);
 
+  // The scheduler sees the fields as not yet taken up to the header beat of
+  // a marked header, and no further
+  a_fields_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fields_start == (phy_tx_flit_start && $past(rst_n && pk_fields_take)));
+
 endmodule
 
 bind pal_pack_beat pal_pack_beat_chk u_pal_pack_beat_chk (
@@ -397,5 +406,7 @@ bind pal_pack_beat pal_pack_beat_chk u_pal_pack_beat_chk (
     .hold_store(hold_store),
     .hold_sending(hold_sending),
     .hold_count(hold_count),
-    .pk_fields_take(pk_fields_take)
+    .pk_fields_take(pk_fields_take),
+    .phy_tx_flit_start(phy_tx_flit_start),
+    .fields_start(fields_start)
 );

@@ -14,6 +14,7 @@ module pal_coal (
     pk_sent_class,
     pk_sent_cells,
     pk_fields_take,
+    phy_tx_flit_start,
     phy_link_up,
     lk_state,
     lk_flush,
@@ -56,6 +57,7 @@ module pal_coal (
   input wire pk_fields_take;
 
   // PHY and link control, configuration
+  input wire phy_tx_flit_start;
   input wire phy_link_up;
   input wire [PAL_LK_W-1:0] lk_state;
   input wire lk_flush;
@@ -103,6 +105,17 @@ module pal_coal (
   reg     [      NC*TW-1:0] ledger_sent;
   reg     [      NC*TW-1:0] ledger_rcvd;
 
+  // Fields bound to the header in the beat stage
+  reg                       bound;
+  reg                       flush_q;
+  reg     [  PAL_SEQ_W-1:0] bound_ack;
+  reg                       bound_nak;
+  reg                       bound_dup;
+  reg     [PAL_CLASS_W-1:0] bound0_class;
+  reg     [         TW-1:0] bound0_total;
+  reg     [PAL_CLASS_W-1:0] bound1_class;
+  reg     [         TW-1:0] bound1_total;
+
   reg     [      NC*TW-1:0] total_next;
   reg     [      NC*TW-1:0] sent_next;
   reg     [         NC-1:0] pending_next;
@@ -128,8 +141,6 @@ module pal_coal (
   wire    [PAL_CLASS_W-1:0] entry1_class;
   wire    [         TW-1:0] entry1_total;
 
-  reg                       was_active;
-  wire                      link_stop;
   wire                      take;
   wire                      active;
   wire                      ack_news;
@@ -155,18 +166,16 @@ module pal_coal (
   integer                   c;
   integer                   j;
 
-  assign take0_class  = co_cred0[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
-  assign take0_total  = co_cred0[PAL_CRED_TOTAL_LSB+:TW];
-  assign take1_class  = co_cred1[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
-  assign take1_total  = co_cred1[PAL_CRED_TOTAL_LSB+:TW];
+  assign take0_class  = bound0_class;
+  assign take0_total  = bound0_total;
+  assign take1_class  = bound1_class;
+  assign take1_total  = bound1_total;
 
-  // Take the fields only with a header that leaves. The packer marks the
-  // header a cycle before it is driven and drops it when that cycle has the
-  // link down or is the first one out of ACTIVE, so the same two conditions
-  // are checked here. The packer never applies a flush with a header in its
-  // beat stage.
-  assign link_stop    = was_active && (lk_state == PAL_LK_RETRAIN || lk_state == PAL_LK_FAILED);
-  assign take         = pk_fields_take && phy_link_up && !link_stop;
+  // Take the bound fields at the edge at which the PHY accepts the header
+  // beat, which the packer drives in the cycle after it binds them. A header
+  // bound in a flush cycle carries the state from before the flush, so it
+  // takes nothing.
+  assign take         = bound && !flush_q && phy_tx_flit_start && phy_link_up;
 
   assign entry0_valid = rc_cred_valid & rc_cred_field[PAL_CRED_VALID_BIT];
   assign entry0_class = rc_cred_field[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
@@ -239,11 +248,11 @@ module pal_coal (
 
   // Time the ack, NAK and control flits
   assign active = lk_state == PAL_LK_ACTIVE;
-  assign ack_sent_next = lk_flush ? NO_ACK : (take ? co_ack_seq : ack_sent);
-  assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~take));
+  assign ack_sent_next = lk_flush ? NO_ACK : (take ? bound_ack : ack_sent);
+  assign nak_next = ~lk_flush & (rc_nak_req | (co_nak & ~(take & bound_nak)));
   // Owe the ack again after a duplicate, because the peer missed it even
   // though it has not moved
-  assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~take));
+  assign dup_owed_next = ~lk_flush & (rc_dup | (dup_owed & ~(take & bound_dup)));
   assign ack_news = (co_ack_seq != ack_sent) | dup_owed;
   assign ack_news_next = (rc_ack_local != ack_sent_next) | dup_owed_next;
 
@@ -319,7 +328,6 @@ module pal_coal (
       coal_count    <= {PAL_TIMER_W{1'b0}};
       refresh_count <= {PAL_TIMER_W{1'b0}};
       class_wait    <= {WAIT_W{1'b0}};
-      was_active    <= 1'b0;
     end else begin
       total         <= total_next;
       sent          <= sent_next;
@@ -331,7 +339,35 @@ module pal_coal (
       coal_count    <= coal_count_next;
       refresh_count <= refresh_count_next;
       class_wait    <= class_wait_next;
-      was_active    <= active;
+    end
+  end
+
+  // Keep the fields that the header in the beat stage is bound to. A NAK
+  // request or a duplicate that arrives in the bind cycle stays owed after
+  // the take, because it came after the header was formed.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound        <= 1'b0;
+      flush_q      <= 1'b0;
+      bound_ack    <= NO_ACK;
+      bound_nak    <= 1'b0;
+      bound_dup    <= 1'b0;
+      bound0_class <= {PAL_CLASS_W{1'b0}};
+      bound0_total <= {TW{1'b0}};
+      bound1_class <= {PAL_CLASS_W{1'b0}};
+      bound1_total <= {TW{1'b0}};
+    end else begin
+      bound <= pk_fields_take;
+      flush_q <= lk_flush;
+      if (pk_fields_take) begin
+        bound_ack    <= co_ack_seq;
+        bound_nak    <= co_nak & ~rc_nak_req;
+        bound_dup    <= dup_owed & ~rc_dup;
+        bound0_class <= co_cred0[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+        bound0_total <= co_cred0[PAL_CRED_TOTAL_LSB+:TW];
+        bound1_class <= co_cred1[PAL_CRED_CLASS_LSB+:PAL_CLASS_W];
+        bound1_total <= co_cred1[PAL_CRED_TOTAL_LSB+:TW];
+      end
     end
   end
 

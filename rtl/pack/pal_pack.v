@@ -158,6 +158,7 @@ module pal_pack (
   wire hold_wait;
   wire hold_empty;
   wire ahead_busy;
+  wire fields_busy;
 
   // Hold a flush until the flit on the wire has left, so no flit is cut short
   wire wire_busy;
@@ -231,6 +232,7 @@ module pal_pack (
       .ahead_busy(ahead_busy),
       .hold_wait(hold_wait),
       .hold_empty(hold_empty),
+      .fields_busy(fields_busy),
       .pk_deq_valid(pk_deq_valid),
       .pk_deq_class(pk_deq_class),
       .pk_deq_count(pk_deq_count),
@@ -341,6 +343,7 @@ module pal_pack (
       .hold_empty(hold_empty),
       .beat_busy(beat_busy),
       .wire_busy(wire_busy),
+      .fields_busy(fields_busy),
       .phy_tx_valid(phy_tx_valid),
       .phy_tx_flit_start(phy_tx_flit_start),
       .phy_tx_data(phy_tx_data),

@@ -33,6 +33,7 @@ module pal_pack_beat (
     hold_empty,
     beat_busy,
     wire_busy,
+    fields_busy,
     phy_tx_valid,
     phy_tx_flit_start,
     phy_tx_data,
@@ -113,6 +114,7 @@ module pal_pack_beat (
   output wire hold_empty;
   output wire beat_busy;
   output wire wire_busy;
+  output wire fields_busy;
   output reg phy_tx_valid;
   output reg phy_tx_flit_start;
   output reg [PAL_DATA_W-1:0] phy_tx_data;
@@ -344,15 +346,19 @@ module pal_pack_beat (
   end
 
   // PHY output
+  reg fields_start;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phy_tx_valid <= 1'b0;
       phy_tx_flit_start <= 1'b0;
+      fields_start <= 1'b0;
       pk_flit_sent <= 1'b0;
       pk_nak_sent <= 1'b0;
     end else begin
       phy_tx_valid <= s1_valid && phy_link_up && !clear;
       phy_tx_flit_start <= s1_valid && phy_link_up && !clear && s1_index == BEAT_HEADER;
+      fields_start <= pk_fields_take && phy_link_up && !clear;
       pk_flit_sent <= s1_valid && phy_link_up && !clear && s1_index == BEAT_LAST;
       pk_nak_sent <= s1_valid && phy_link_up && !clear && s1_index == BEAT_LAST && nak_q;
     end
@@ -366,5 +372,8 @@ module pal_pack_beat (
 
   assign beat_busy = s1_valid;
   assign wire_busy = live || s1_valid;
+
+  // Fields bound and not yet taken, until the edge that ends the header beat
+  assign fields_busy = pk_fields_take || fields_start;
 
 endmodule

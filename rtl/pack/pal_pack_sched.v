@@ -34,6 +34,7 @@ module pal_pack_sched (
     ahead_busy,
     hold_wait,
     hold_empty,
+    fields_busy,
     pk_deq_valid,
     pk_deq_class,
     pk_deq_count,
@@ -129,6 +130,7 @@ module pal_pack_sched (
   input wire ahead_busy;
   input wire hold_wait;
   input wire hold_empty;
+  input wire fields_busy;
   output reg pk_deq_valid;
   output reg [PAL_CLASS_W-1:0] pk_deq_class;
   output reg [COUNT_W-1:0] pk_deq_count;
@@ -320,12 +322,15 @@ module pal_pack_sched (
   wire replay_go = can_commit && replay_sel && hold_clear;
   wire new_go = can_commit && new_sel && hold_clear;
 
-  // A flit still in the pipeline takes the fields a cycle after this boundary,
-  // so the request then says nothing of the flit after it. Commit a control
-  // flit behind it only on the request for one more, which leaves out the
-  // totals that the fields now offered carry. A class that shows only in
-  // this cycle still holds back a control flit.
-  wire ctrl_wanted = pipe_busy ? co_ctrl_more : co_ctrl_req;
+  // A flit in the pipeline, or one that starts from the hold, takes the
+  // fields only at the edge that ends its header beat, up to three cycles
+  // after this boundary, so the request then says nothing of the flit after
+  // it.
+  // Commit a control flit behind it only on the request for one more, which
+  // leaves out the totals that the fields now offered carry. A class that
+  // shows only in this cycle still holds back a control flit.
+  wire fields_wait = pipe_busy || hold_go || fields_busy;
+  wire ctrl_wanted = fields_wait ? co_ctrl_more : co_ctrl_req;
   wire normal_go = can_commit && !ctrl_go && !new_go && data_state && !data_ready &&
       ctrl_wanted && hold_clear;
   assign job_go = ctrl_go || replay_go || new_go || normal_go || ahead_go;

@@ -375,6 +375,7 @@ module pal_bridge (
         .pk_sent_class(pk_sent_class),
         .pk_sent_cells(pk_sent_cells),
         .pk_fields_take(pk_fields_take),
+        .phy_tx_flit_start(phy_tx_flit_start),
         .phy_link_up(phy_link_up),
         .lk_state(lk_state),
         .lk_flush(lk_flush),

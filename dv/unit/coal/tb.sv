@@ -23,6 +23,7 @@ module tb;
   logic [ 2:0] pk_sent_class = '0;
   logic [ 2:0] pk_sent_cells = '0;
   logic        pk_fields_take = 1'b0;
+  logic        phy_tx_flit_start = 1'b0;
   logic        phy_link_up = 1'b1;
   logic [ 2:0] lk_state = LK_ACTIVE;
   logic        lk_flush = 1'b0;
@@ -55,6 +56,7 @@ module tb;
       .pk_sent_class      (pk_sent_class),
       .pk_sent_cells      (pk_sent_cells),
       .pk_fields_take     (pk_fields_take),
+      .phy_tx_flit_start  (phy_tx_flit_start),
       .phy_link_up        (phy_link_up),
       .lk_state           (lk_state),
       .lk_flush           (lk_flush),
@@ -89,7 +91,15 @@ module tb;
   int    m_ledger_sent[CLASSES];
   int    m_ledger_rcvd[CLASSES];
   int    m_avail[CLASSES];
-  bit    m_was_active;
+
+  // Fields bound to the header in the cycle before, taken when the PHY
+  // accepts its first beat
+  bit    m_bound;
+  logic [15:0] b_cred0;
+  logic [15:0] b_cred1;
+  int    b_ack;
+  bit    b_nak;
+  bit    b_dup;
 
   // Far end: cells it has released back, never more than were sent
   int    far_total[CLASSES];
@@ -110,8 +120,11 @@ module tb;
   int    init_pct;
   int    fall_pct;
   int    stop_pct;
+  int    init_start_pct;
   bit    link_down_now;
-  logic [2:0] stop_state = LK_ACTIVE;
+  bit    start_off;
+  bit    start_now;
+  bit    last_bind;
   bit    flush_now;
   bit    reset_now;
 
@@ -130,6 +143,7 @@ module tb;
   int    clamped;
   int    first_after_reset;
   int    dropped;
+  int    refused;
 
   function automatic int mod(int v);
     return ((v % 4096) + 4096) % 4096;
@@ -145,11 +159,10 @@ module tb;
     return int'(lk_cfg_credit_limit[c*11+:11]);
   endfunction
 
-  // The packer drives the header only with the link up and outside the
-  // first cycle that leaves ACTIVE for RETRAIN or FAILED
+  // The fields bound in the cycle before are taken when the PHY accepts the
+  // header beat, at an edge with the link up
   function automatic bit took();
-    return pk_fields_take && phy_link_up &&
-        !(m_was_active && (lk_state == LK_RETRAIN || lk_state == LK_FAILED));
+    return m_bound && phy_tx_flit_start && phy_link_up;
   endfunction
 
   function automatic int avail_of(int c);
@@ -186,7 +199,8 @@ module tb;
     m_refresh  = 0;
     m_req      = 1'b0;
     m_more     = 1'b0;
-    m_was_active = 1'b0;
+    m_bound    = 1'b0;
+    last_bind  = 1'b0;
   endtask
 
   // Compare every output with the model
@@ -240,8 +254,8 @@ module tb;
     end
     foreach (m_age[i]) was_pending[m_age[i]] = 1'b1;
     if (take) begin
-      carried[co_cred0[14:12]] = 1'b1;
-      carried[co_cred1[14:12]] = 1'b1;
+      carried[b_cred0[14:12]] = 1'b1;
+      carried[b_cred1[14:12]] = 1'b1;
     end
 
     if (lk_flush) begin
@@ -259,14 +273,14 @@ module tb;
     end else begin
       // What a take carried
       if (take) begin
-        m_sent[co_cred0[14:12]] = int'(co_cred0[11:0]);
-        m_sent[co_cred1[14:12]] = int'(co_cred1[11:0]);
-        m_ack_sent = m_ack;
+        m_sent[b_cred0[14:12]] = int'(b_cred0[11:0]);
+        m_sent[b_cred1[14:12]] = int'(b_cred1[11:0]);
+        m_ack_sent = b_ack;
         m_rotate = (m_rotate + 1) % CLASSES;
       end
       if (rb_release_valid) m_total[rb_release_class] = mod(m_total[rb_release_class] + 1);
-      m_nak = rc_nak_req || (m_nak && !take);
-      m_dup = rc_dup || (m_dup && !take);
+      m_nak = rc_nak_req || (m_nak && !(take && b_nak));
+      m_dup = rc_dup || (m_dup && !(take && b_dup));
 
       // Pending classes keep their age. New ones, and those still pending
       // after a take carried them, join at the back.
@@ -320,7 +334,6 @@ module tb;
     m_req = active && !lk_flush && (m_nak || (news_next && m_coal >= lk_cfg_coal_bound) || due ||
                                     m_refresh >= lk_cfg_refresh);
     m_more = active && !lk_flush && due_left;
-    m_was_active = active;
   endtask
 
   // One cycle: drive inputs, check outputs, advance the model
@@ -342,6 +355,7 @@ module tb;
       rc_nak_req       = 1'b1;
       rc_dup           = 1'b1;
       pk_fields_take   = 1'b1;
+      phy_tx_flit_start = 1'b1;
     end else begin
       rb_release_valid = release_pct > 0 && ($urandom % 100) < release_pct;
       do rb_release_class = 3'($urandom); while (!release_mask[rb_release_class]);
@@ -356,17 +370,23 @@ module tb;
         pk_fields_take = 1'b1;
         take_wait = take_min + $urandom % (take_max - take_min + 1);
       end
+      // Flits are four beats long, so no header is marked right after another
+      if (last_bind) pk_fields_take = 1'b0;
+
+      // Header beat of the flit marked in the cycle before, which the packer
+      // drops at a stop, and INIT flits, which bind no fields. The PHY
+      // refuses a beat at an edge with the link down.
+      phy_tx_flit_start = start_now || (last_bind && !start_off &&
+          !(stop_pct > 0 && ($urandom % 1000) < stop_pct)) ||
+          (init_start_pct > 0 && ($urandom % 1000) < init_start_pct);
     end
+    last_bind = pk_fields_take;
     lk_flush  = flush_now;
     flush_now = 1'b0;
     if (($urandom % 1000) < init_pct) want_state = (want_state == LK_ACTIVE) ? LK_INIT : LK_ACTIVE;
     lk_state = want_state;
 
-    // Link falls and stops out of ACTIVE for one cycle
     phy_link_up = !link_down_now && !(fall_pct > 0 && ($urandom % 1000) < fall_pct);
-    if (stop_state != LK_ACTIVE) lk_state = stop_state;
-    else if (stop_pct > 0 && ($urandom % 1000) < stop_pct)
-      lk_state = ($urandom % 2) ? LK_RETRAIN : LK_FAILED;
     lk_cfg_credit_limit = want_limit;
     lk_cfg_coal_bound = want_bound;
     lk_cfg_refresh = want_refresh;
@@ -399,17 +419,40 @@ module tb;
 
     if (rst_n) begin
       check_outputs();
-      if (pk_fields_take && !took()) dropped++;
+      if (m_bound && !took()) dropped++;
+      if (m_bound && phy_tx_flit_start && !phy_link_up) refused++;
       if (took() && !lk_flush) begin
         takes++;
         for (int c = 0; c < CLASSES; c++) since_sent[c]++;
-        since_sent[co_cred0[14:12]] = 0;
-        since_sent[co_cred1[14:12]] = 0;
+        since_sent[b_cred0[14:12]] = 0;
+        since_sent[b_cred1[14:12]] = 0;
         for (int c = 0; c < CLASSES; c++)
         if (since_sent[c] >= 8) fail($sformatf("class %0d not sent in eight takes", c));
       end
       for (int c = 0; c < CLASSES; c++) if (avail_of(c) == 0 && limit_of(c) != 0) clamped++;
-      model_step();
+      begin
+        bit bind_now;
+        logic [15:0] cred0_now;
+        logic [15:0] cred1_now;
+        int ack_now;
+        bit nak_now;
+        bit dup_now;
+        bind_now  = pk_fields_take && !lk_flush;
+        cred0_now = entry(m_rotate);
+        cred1_now = want_cred1();
+        ack_now   = m_ack;
+        nak_now   = m_nak && !rc_nak_req;
+        dup_now   = m_dup && !rc_dup;
+        model_step();
+        m_bound = bind_now;
+        if (pk_fields_take) begin
+          b_cred0 = cred0_now;
+          b_cred1 = cred1_now;
+          b_ack   = ack_now;
+          b_nak   = nak_now;
+          b_dup   = dup_now;
+        end
+      end
 
       // Restart the eight-take guarantee with the totals at a flush
       if (lk_flush) for (int c = 0; c < CLASSES; c++) begin
@@ -437,6 +480,9 @@ module tb;
     init_pct     = init;
     fall_pct     = 0;
     stop_pct     = 0;
+    init_start_pct = 0;
+    start_off    = 1'b0;
+    start_now    = 1'b0;
   endtask
 
   task automatic quiet();
@@ -568,7 +614,8 @@ module tb;
       take_min = 1000;
       take_max = 1000;
       take_wait = 0;
-      run(1);
+      // Bind, then the accept that takes the fields
+      run(2);
       t0 = cycle;
       while (!co_ctrl_req && cycle - t0 < 200) run(1);
       $display("  refresh %0d: request %0d cycles after the take", want_refresh, cycle - t0);
@@ -601,6 +648,7 @@ module tb;
       take_now     = 1'b1;
       step();
       take_now    = 1'b0;
+      step();
       release_pct = 0;
       run(1);
       if (co_cred1[14:12] != a)
@@ -685,8 +733,8 @@ module tb;
     want_refresh = 16'd64;
     end_case("several totals due together");
 
-    begin_case("header dropped at a link fall or a stop");
-    for (int k = 0; k < 6; k++) begin
+    begin_case("header beat refused at the edge, dropped, or an INIT flit");
+    for (int k = 0; k < 9; k++) begin
       int cls;
       int rot;
       logic [15:0] cred0;
@@ -716,31 +764,35 @@ module tb;
         fail($sformatf("setup: entry 1 class %0d, NAK %0d, request %0d, duplicate %0d",
                        co_cred1[14:12], co_nak, co_ctrl_req, u_dut.dup_owed));
 
-      // Mark a header in a cycle with the link down or the first one out of
-      // ACTIVE, which the packer drops
-      take_now = 1'b1;
-      if (k % 3 == 0) link_down_now = 1'b1;
-      else stop_state = (k % 3 == 1) ? LK_RETRAIN : LK_FAILED;
+      // Bind the fields with the link up. Then the PHY refuses the header
+      // beat at an edge with the link down, or the packer drops the header,
+      // or only an INIT flit starts, which binds nothing.
+      if (k % 3 != 2) take_now = 1'b1;
       step();
       take_now = 1'b0;
+      if (k % 3 == 0) link_down_now = 1'b1;
+      if (k % 3 == 1) start_off = 1'b1;
+      if (k % 3 == 2) start_now = 1'b1;
+      step();
       link_down_now = 1'b0;
-      stop_state = LK_ACTIVE;
+      start_off = 1'b0;
+      start_now = 1'b0;
       @(posedge clk);
       #1;
       if (co_cred0 != cred0 || co_cred1 != cred1)
-        fail($sformatf("fields %h %h after a dropped header, expected %h %h unchanged", co_cred1,
-                       co_cred0, cred1, cred0));
-      if (!co_nak) fail("NAK cleared by a dropped header");
-      if (!u_dut.dup_owed) fail("owed ack cleared by a dropped header");
-      if (u_dut.ack_sent == ack) fail("ack marked sent by a dropped header");
-      if (!u_dut.pending[cls]) fail($sformatf("class %0d total taken by a dropped header", cls));
-      // A stop leaves ACTIVE, which withdraws the request for that cycle
-      if (k % 3 == 0 && !co_ctrl_req) fail("control request dropped after a dropped header");
+        fail($sformatf("fields %h %h after a header beat not sent, expected %h %h unchanged",
+                       co_cred1, co_cred0, cred1, cred0));
+      if (!co_nak) fail("NAK cleared by a header beat not sent");
+      if (!u_dut.dup_owed) fail("owed ack cleared by a header beat not sent");
+      if (u_dut.ack_sent == ack) fail("ack marked sent by a header beat not sent");
+      if (!u_dut.pending[cls]) fail($sformatf("class %0d total taken by a header beat not sent", cls));
+      if (!co_ctrl_req) fail("control request dropped after a header beat not sent");
 
-      // The next header that leaves takes the same fields
+      // The next header beat that the PHY accepts takes the same fields
       take_now = 1'b1;
       step();
       take_now = 1'b0;
+      step();
       @(posedge clk);
       #1;
       if (co_cred0[14:12] != 3'((rot + 1) % CLASSES))
@@ -751,16 +803,66 @@ module tb;
     end
     want_bound   = 16'd8;
     want_refresh = 16'd64;
-    end_case("header dropped at a link fall or a stop");
+    end_case("header beat refused at the edge, dropped, or an INIT flit");
+
+    begin_case("take applies the fields bound a cycle before the accept");
+    for (int k = 0; k < 6; k++) begin
+      int cls;
+      logic [15:0] cred1;
+      logic [9:0] ack;
+      settle();
+      want_bound   = 16'd4;
+      want_refresh = 16'hFFFF;
+      cls = (int'(co_cred0[14:12]) + 2 + k % 5) % CLASSES;
+      release_pct = 100;
+      release_mask = 8'h01 << cls;
+      step();
+      quiet();
+      run(6);
+      @(posedge clk);
+      #1;
+      cred1 = co_cred1;
+      ack = co_ack_seq;
+      if (co_cred1[14:12] != cls || co_nak || u_dut.dup_owed)
+        fail($sformatf("setup: entry 1 class %0d, NAK %0d, duplicate %0d", co_cred1[14:12],
+                       co_nak, u_dut.dup_owed));
+
+      // In the bind cycle the class changes again, the ack moves and a NAK
+      // and a duplicate arrive, all after the header was formed
+      take_now = 1'b1;
+      release_pct = 100;
+      release_mask = 8'h01 << cls;
+      ack_pct = 100;
+      nak_pct = 1000;
+      step();
+      take_now = 1'b0;
+      quiet();
+      step();
+      @(posedge clk);
+      #1;
+      if (int'(u_dut.sent[cls*12+:12]) != int'(cred1[11:0]))
+        fail($sformatf("class %0d marked sent at %0d, the header carried %0d", cls,
+                       u_dut.sent[cls*12+:12], cred1[11:0]));
+      if (!u_dut.pending[cls]) fail($sformatf("class %0d change after the bind taken", cls));
+      if (u_dut.ack_sent != ack)
+        fail($sformatf("ack marked sent %0d, the header carried %0d", u_dut.ack_sent, ack));
+      if (!co_nak) fail("NAK requested after the bind cleared by the take");
+      if (!u_dut.dup_owed) fail("duplicate after the bind cleared by the take");
+    end
+    want_bound   = 16'd8;
+    want_refresh = 16'd64;
+    end_case("take applies the fields bound a cycle before the accept");
 
     begin_case("random traffic with link falls and stops");
     stimulus(50, 8'hFF, 3, 12, 5, 20, 40, 30, 2);
     fall_pct = 40;
     stop_pct = 20;
+    init_start_pct = 20;
     dropped  = 0;
+    refused  = 0;
     run(8000);
-    $display("  %0d headers dropped", dropped);
-    if (dropped == 0) fail("no header dropped");
+    $display("  %0d bound headers not taken, %0d of them refused at the edge", dropped, refused);
+    if (refused == 0 || dropped == refused) fail("no header beat refused or no header dropped");
     end_case("random traffic with link falls and stops");
 
     begin_case("NAK handling");
@@ -777,7 +879,7 @@ module tb;
       take_min  = 50;
       take_max  = 50;
       take_wait = 0;
-      run(2);
+      run(3);
       if (co_nak) fail("NAK kept after a take");
     end
     stimulus(50, 8'hFF, 3, 12, 50, 20, 40, 30, 2);

@@ -160,6 +160,7 @@ module tb;
   int field_pct;
   int hc_stall_pct;
   int window_shut_pct;
+  bit more_off;
   bit model_on;
 
   // Counters and results
@@ -170,6 +171,7 @@ module tb;
   int full_flits;
   int ctrl_flits;
   int ctrl_behind;
+  int ctrl_behind_hold;
   int init_flits;
   int replay_flits;
   int cut_flits;
@@ -245,13 +247,19 @@ module tb;
   fields_t fields_q  [$];
   fields_t fields_old[$];
 
-  // The coalescer takes the fields only with the link up and outside the
-  // first cycle that leaves ACTIVE for RETRAIN or FAILED, the cycles in
-  // which the packer drops the header it has marked
+  // The coalescer binds the fields offered in the cycle in which the packer
+  // marks a header, outside a flush, and takes them at the edge that ends
+  // the header beat if the link is up then. The packer drives the marked
+  // header in the next cycle unless the link is down in the marking cycle
+  // or it is the first cycle that leaves ACTIVE for RETRAIN or FAILED.
   bit was_active;
   bit coal_take;
-  int take_at[$];
+  bit mark_q;
+  bit drop_q;
+  bit bound_q;
+  fields_t bound_fl;
   int n_dropped_headers;
+  int n_refused;
 
   // INIT requests committed
   typedef struct {
@@ -272,6 +280,7 @@ module tb;
   bit h_co_req[HIST];
   bit h_co_more[HIST];
   bit h_pipe_busy[HIST];
+  bit h_fields_start[HIST];
   bit h_lk_req[HIST];
   int h_send_seq[HIST];
   bit h_data_ready[HIST];
@@ -332,7 +341,8 @@ module tb;
     replay_gap = 0;
     for (int s = 0; s < 1024; s++) ring[s].valid = 0;
     fields_q.delete();
-    take_at.delete();
+    mark_q = 0;
+    bound_q = 0;
     init_q.delete();
     beat_no = 0;
   endtask
@@ -532,14 +542,14 @@ module tb;
       end
       return;
     end
-    // Fields of a flit lost to a link event are dropped
-    while (fields_q.size() != 0 && fields_q[0].at < start_time - 1) begin
+    // Fields of a flit that a link event cut after its first beat are dropped
+    while (fields_q.size() != 0 && fields_q[0].at < start_time) begin
       check(fields_q[0].at <= disturb_until, $sformatf(
             "fields taken at %0d never sent", fields_q[0].at));
       void'(fields_q.pop_front());
     end
-    check(fields_q.size() != 0 && fields_q[0].at == start_time - 1,
-          "normal flit without a field take in the cycle before its first beat");
+    check(fields_q.size() != 0 && fields_q[0].at == start_time,
+          "normal flit without a field take at its first beat");
     if (fields_q.size() != 0) begin
       fl = fields_q.pop_front();
       check(ack == fl.ack && nak == fl.nak && cred == fl.cred, $sformatf(
@@ -559,12 +569,20 @@ module tb;
       check(h_co_req[dh] && h_state[dh] == ACTIVE && !h_data_ready[dh] && !h_lk_req[dh], $sformatf(
             "control flit at %0d without request or with data ready", start_time));
       // Behind a flit that has not yet taken the fields, only a request for
-      // one more control flit counts
-      if (h_pipe_busy[dh]) begin
-        ctrl_behind++;
-        check(h_co_more[dh], $sformatf(
-              "control flit at %0d behind a busy pipeline without a request for one more",
-              start_time));
+      // one more control flit counts. A flit takes them at the edge that ends
+      // its header beat, so one whose header beat falls in the six cycles
+      // from this flit's commit was still ahead of its take.
+      begin
+        bit ahead;
+        ahead = 0;
+        for (int d = 0; d < 6; d++) if (h_fields_start[(start_time - 6 + d) % HIST]) ahead = 1;
+        if (ahead && !h_pipe_busy[dh]) ctrl_behind_hold++;
+        if (h_pipe_busy[dh] || ahead) begin
+          ctrl_behind++;
+          check(h_co_more[dh], $sformatf(
+                "control flit at %0d behind a flit whose fields are not yet taken, without a request for one more",
+                start_time));
+        end
       end
       check(seq == h_send_seq[dh], $sformatf("control seq %0d, expected %0d", seq, h_send_seq[dh]));
       return;
@@ -604,10 +622,8 @@ module tb;
     now++;
     m_rd_valid = rst_n && pk_rd_valid;
     m_rd_cell = pk_rd_cell;
-    coal_take = rst_n && pk_fields_take && phy_link_up &&
-        !(was_active && (lk_state == RETRAIN || lk_state == FAILED));
+    coal_take = rst_n && bound_q && phy_tx_flit_start && phy_link_up;
     m_fields_take = coal_take;
-    was_active = rst_n && lk_state == ACTIVE;
     m_ctrl_done = rst_n && pk_ctrl_done;
     m_rpl_take = rst_n && pk_rpl_take;
     if (!rst_n) begin
@@ -625,6 +641,7 @@ module tb;
       h_co_req[now%HIST] = co_ctrl_req;
       h_co_more[now%HIST] = co_ctrl_more;
       h_pipe_busy[now%HIST] = dut.tags_busy;
+      h_fields_start[now%HIST] = mark_q && phy_tx_flit_start;
       h_lk_req[now%HIST] = lk_ctrl_req;
       h_send_seq[now%HIST] = rp_send_seq;
       h_deq_valid[now%HIST] = pk_deq_valid;
@@ -666,20 +683,14 @@ module tb;
         beat_no = 0;
       end
 
-      // A take goes with a normal header leaving in the next cycle
+      // A marked header is driven in the next cycle, and only a normal one
       if (phy_tx_valid && phy_tx_flit_start) begin
         bit init_header;
         init_header = phy_tx_data[27:24] == 4'd0 && phy_tx_data[23:21] != 3'd0;
-        if (take_at.size() != 0 && take_at[0] == now - 1) begin
-          check(!init_header, "INIT header left after a field take");
-          void'(take_at.pop_front());
-        end else begin
-          check(init_header, "normal header left without a field take in the cycle before");
-        end
-      end
-      while (take_at.size() != 0 && take_at[0] < now - 1) begin
-        fail($sformatf("fields taken at %0d but no header left", take_at[0]));
-        void'(take_at.pop_front());
+        if (mark_q) check(!init_header, "INIT header left after a field mark");
+        else check(init_header, "normal header left without a field mark in the cycle before");
+      end else if (mark_q) begin
+        check(drop_q, $sformatf("header marked at %0d with the link up was not driven", now - 1));
       end
 
       // Commit, replay take, control done
@@ -724,18 +735,30 @@ module tb;
         r.active = lk_ctrl_active;
         init_q.push_back(r);
       end
-      if (pk_fields_take && !coal_take) n_dropped_headers++;
-      if (coal_take) begin
+      if (mark_q && !phy_tx_flit_start) n_dropped_headers++;
+      if (bound_q && phy_tx_flit_start && !phy_link_up) n_refused++;
+      // A header marked in a flush cycle takes nothing, but it still leaves
+      // with the fields of its marking cycle and is checked against them
+      if (mark_q && phy_tx_flit_start && phy_link_up) begin
         fields_t fl;
-        take_at.push_back(now);
-        fl.ack  = co_ack_seq;
-        fl.nak  = co_nak;
-        fl.cred = {co_cred1, co_cred0};
-        fl.at   = now;
-        fields_q.push_back(fl);
+        fl    = bound_fl;
+        fl.at = now;
+        // A flit that starts in the two cycles after the flush model ran is
+        // judged with the fields from before the flush
+        if (now > flush_at && now - flush_at <= 2) fields_old.push_back(fl);
+        else fields_q.push_back(fl);
       end
       if (pk_sent_valid && !pk_commit_valid) fail("credit taken without a commit");
     end
+
+    // Bind the fields of a header marked in this cycle
+    mark_q = rst_n && pk_fields_take;
+    drop_q = !phy_link_up || (was_active && (lk_state == RETRAIN || lk_state == FAILED));
+    bound_q = mark_q && !lk_flush;
+    bound_fl.ack = co_ack_seq;
+    bound_fl.nak = co_nak;
+    bound_fl.cred = {co_cred1, co_cred0};
+    was_active = rst_n && lk_state == ACTIVE;
   end
 
   // Stimulus for the next cycle
@@ -782,7 +805,7 @@ module tb;
       // Coalescer fields and control requests
       if (m_fields_take) co_ctrl_req <= 1'b0;
       else if (lk_state == ACTIVE && $urandom_range(999) < ctrl_pct) co_ctrl_req <= 1'b1;
-      co_ctrl_more <= co_ctrl_req && !m_fields_take && $urandom_range(1) == 0;
+      co_ctrl_more <= !more_off && co_ctrl_req && !m_fields_take && $urandom_range(1) == 0;
       if ($urandom_range(99) < field_pct) begin
         co_ack_seq <= 10'($urandom);
         co_nak <= $urandom_range(3) == 0;
@@ -1305,6 +1328,57 @@ module tb;
     $display("[%0d] %0d marked headers dropped by a link fall, none of their fields taken", now,
              n_dropped_headers);
     check(n_dropped_headers > 0, "link fall never dropped a marked header");
+
+    // Phase 8d: one unacked flit, replayed from the hold with a control
+    // request up and no request for one more. The PHY refuses the header
+    // beat at the edge in every other round. No control flit may commit
+    // before the held flit has taken the fields.
+    $display("[%0d] phase 8d: header beat of a held replay refused at the edge", now);
+    n_refused = 0;
+    begin
+      int behind0;
+      behind0 = ctrl_behind_hold;
+      for (int k = 0; k < 8; k++) begin
+        int d0;
+        int c;
+        drain_all(6000);
+        acks_on = 0;
+        pkt_max = 1;
+        c = (3 * k) % CLASSES;
+        d0 = data_flits;
+        @(posedge clk);
+        enq_pct[c] = 100;
+        @(posedge clk);
+        enq_pct[c] = 0;
+        wait (data_flits > d0);
+        check(unacked == 1, $sformatf("%0d flits unacked before the retrain, expected 1", unacked));
+        @(posedge clk);
+        #0.2;
+        lk_tx_en <= 1'b0;
+        wait_idle(40);
+        set_link(RETRAIN, 0);
+        rewind_replay();
+        disturb_until = now + 4;
+        cycles(40);
+        check(dut.u_beat.hold_wait, "replayed flit not waiting in the hold");
+        more_off = 1;
+        set_link(ACTIVE, 1);
+        co_ctrl_req <= 1'b1;
+        do begin
+          @(posedge clk);
+          #0.2;
+        end while (!(phy_tx_valid && phy_tx_flit_start));
+        check(mark_q, "held flit's header beat without a field mark");
+        if (k % 2 == 1) link_fall($urandom_range(3, 1));
+        cycles(60);
+        more_off = 0;
+        acks_on = 1;
+        drain_all(6000);
+      end
+      $display("[%0d] %0d header beats refused at the edge, %0d control flits checked behind a held flit",
+               now, n_refused, ctrl_behind_hold - behind0);
+      check(n_refused >= 4, "fewer than four header beats refused at the edge");
+    end
 
     // Phase 9: flush with open packets and a carry
     $display("[%0d] phase 9: flush", now);
