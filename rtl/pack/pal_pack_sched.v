@@ -325,10 +325,9 @@ module pal_pack_sched (
   // A flit in the pipeline, or one that starts from the hold, takes the
   // fields only at the edge that ends its header beat, up to three cycles
   // after this boundary, so the request then says nothing of the flit after
-  // it.
-  // Commit a control flit behind it only on the request for one more, which
-  // leaves out the totals that the fields now offered carry. A class that
-  // shows only in this cycle still holds back a control flit.
+  // it. Commit a control flit behind it only on the request for one more,
+  // which leaves out the totals that the fields now offered carry. A class
+  // that shows only in this cycle still holds back a control flit.
   wire fields_wait = pipe_busy || hold_go || fields_busy;
   wire ctrl_wanted = fields_wait ? co_ctrl_more : co_ctrl_req;
   wire normal_go = can_commit && !ctrl_go && !new_go && data_state && !data_ready &&
