@@ -463,10 +463,10 @@ is at +42.8 ps.
 
 Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
 each of the seven units, on the RTL in this tree and with the constraints
-and settings in ``syn/`` (``pack`` and ``coal`` with ``SYN_THREADS=3``).
-``rxbuf`` was laid out before the last changes to the other units, which
-left its RTL and the shared files as they are. Cells are the standard
-cells after layout, buffers and tap cells included.
+and settings in ``syn/``. ``adm``, ``rpl``, ``rxchk`` and ``rxbuf`` were
+laid out before the last changes to the packer, the coalescer and link
+control, which left their RTL and the shared files as they are. Cells are
+the standard cells after layout, buffers and tap cells included.
 
 .. list-table::
    :header-rows: 1
@@ -484,10 +484,10 @@ cells after layout, buffers and tap cells included.
      - 212,824.0
      - 25%
    * - pack
-     - 33,808
-     - 4,364.7
+     - 33,521
+     - 4,348.9
      - 0
-     - 9,893.1
+     - 9,967.8
      - 40%
    * - rpl
      - 3,900
@@ -502,10 +502,10 @@ cells after layout, buffers and tap cells included.
      - 7,479.5
      - 40%
    * - coal
-     - 4,885
-     - 649.8
+     - 5,070
+     - 676.4
      - 0
-     - 1,769.9
+     - 1,828.9
      - 40%
    * - rxbuf
      - 75,737
@@ -550,14 +550,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 232.8
      - 105.5
    * - pack
-     - 785.5
-     - 1,412.4
-     - 52.2
-     - 20.1
-     - 1,279.9
-     - 1,647.0
-     - 125.5
-     - 56.5
+     - 796.7
+     - 1,415.6
+     - 53.2
+     - 20.2
+     - 1,581.9
+     - 1,799.4
+     - 137.5
+     - 63.9
    * - rpl
      - 349.5
      - 1,169.7
@@ -577,14 +577,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 72.3
      - 44.6
    * - coal
-     - 729.6
-     - 1,363.9
-     - 53.8
-     - 26.3
-     - 1,826.6
-     - 1,900.3
-     - 56.6
-     - 42.4
+     - 679.0
+     - 1,340.2
+     - 55.2
+     - 27.2
+     - 1,725.7
+     - 1,852.2
+     - 74.8
+     - 45.4
    * - rxbuf
      - 862.0
      - 1,460.4
@@ -625,9 +625,9 @@ fast corner, and the proof:
      - 12 min
      - PASS
    * - pack
-     - 36,578 of 36,578
+     - 36,228 of 36,228
      - 0
-     - 160.9
+     - 158.2
      - Equal
      - 4 min
      - PASS
@@ -646,9 +646,9 @@ fast corner, and the proof:
      - 3 min
      - PASS
    * - coal
-     - 4,903 of 4,903
+     - 5,085 of 5,085
      - 0
-     - 105.8
+     - 105.7
      - Equal
      - 2 min
      - PASS
