@@ -155,6 +155,10 @@ appear on each unit:
 
 Every other input of a unit is driven by a neighbouring unit, and its name
 begins with that unit's prefix (``lk_``, ``rc_`` or ``fk_``, for example).
+The one exception is the coalescer's ``phy_tx_flit_start``, which is the
+packer's output of that name. It is a register output, which changes no
+earlier than the packer's clock latency (88.4 ps at the fast corner in
+its layout), so the 50 ps of a block input holds for it.
 Such an input changes no earlier than the neighbour's outputs, and most of
 that time is the neighbour's clock tree, which a unit laid out alone does
 not see. The layout check prints the earliest change of a unit's outputs to
