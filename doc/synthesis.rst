@@ -358,23 +358,24 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 14
+     - 120
    * - Worst path slack before buffering
-     - -89.2
+     - -216.7
    * - Total negative slack before buffering
-     - -448.0
+     - -1,265.4
    * - Cells
-     - 147,548
+     - 147,423
    * - Registers
-     - 26,267
+     - 26,311
    * - Cell area
-     - 89,321.0
+     - 89,308.1
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-Before buffering, only the admission unit has paths that miss the clock:
+Before buffering, paths of the replay controller and the admission unit
+miss the clock:
 
 .. list-table::
    :header-rows: 1
@@ -382,17 +383,23 @@ Before buffering, only the admission unit has paths that miss the clock:
 
    * - Slack
      - Path
-   * - -89.2
-     - From the registered frees to the free pool of the admission
-       accounting (``u_adm.u_acct.free_pool``), 37 cells deep
-   * - -73.8
+   * - -216.7
+     - From the replay controller's next sequence number
+       (``u_rpl.next_seq``) through the window check and the packer's
+       choice at a boundary to the register that qualifies the packer's
+       take (``u_rpl.take_ok_s1``), 33 cells deep
+   * - -75.3
+     - From the admission skid buffer's output (``u_adm.u_skid``) to the
+       candidate rows of a cell-store bitmap (``u_adm.u_store``), 30
+       cells deep
+   * - -55.1
      - Within the list lengths of the transmit cell queue
-       (``u_adm.u_queue.list_len``), 42 cells deep
+       (``u_adm.u_queue.list_len``), 32 cells deep
 
-On the layout estimate the worst path runs from a cache count of the
-transmit cell queue (``u_adm.u_queue.cache_count``) to its list lengths. The margin of 14 ps on
+On the layout estimate the worst path runs within the list lengths of the
+transmit cell queue (``u_adm.u_queue.list_len``). The margin of 120 ps on
 the estimate misses the aim of 125 ps (5% of the period). The figures move
-by tens of ps between runs on nearly the same RTL, because synthesis
+by a hundred ps or more between runs on nearly the same RTL, because synthesis
 restructures the design differently each time.
 
 Synthesis of each unit alone (``make synth-units``):
@@ -415,10 +422,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 20
      - PASS
    * - pack
-     - 320
-     - 112.4
-     - 24,271
-     - 3,645.4
+     - 390
+     - 441.2
+     - 24,616
+     - 3,674.1
      - 0
      - PASS
    * - rpl
@@ -436,10 +443,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 0
      - PASS
    * - coal
-     - 126
-     - -29.6
-     - 3,831
-     - 579.7
+     - 151
+     - 127.7
+     - 3,957
+     - 601.1
      - 0
      - PASS
    * - rxbuf
@@ -450,10 +457,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 10
      - PASS
    * - lnk
-     - 536
-     - 433.8
-     - 6,035
-     - 933.9
+     - 554
+     - 435.4
+     - 6,086
+     - 935.4
      - 0
      - PASS
 
@@ -462,8 +469,10 @@ lie in the cell queue's list lengths (``u_queue``), and the accounting's
 own worst path before buffering has -33.6 ps of slack. The replay
 controller's worst path alone runs from ``rc_ack_seq`` to the register
 that qualifies the packer's take. In the full design, where the ports see
-their real neighbours, the replay controller's worst path before buffering
-is at +42.8 ps.
+their real neighbours, that path runs on through the packer's choice, as
+given above. ``adm``, ``rpl``, ``rxchk`` and ``rxbuf`` were synthesized
+alone before the last changes to the packer, the coalescer and link
+control, which left their RTL as it is.
 
 Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
 each of the seven units, on the RTL in this tree and with the constraints
