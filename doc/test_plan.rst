@@ -856,7 +856,7 @@ Status
 ------
 
 On the RTL in this tree, ``make test`` ran the unit tests of the bridge and
-the flit link and the 40 top-level tests of the bridge, with ``random`` on
+the flit link and the 42 top-level tests of the bridge, with ``random`` on
 seeds 1 to 8 (``SEEDS_random`` in the Makefile) and every other test on
 seed 1. Every bridge run passed. The figures below come from the runs of
 ``make top-NAME`` with the target named.
@@ -898,10 +898,15 @@ seed 1. Every bridge run passed. The figures below come from the runs of
      - 8, 8 cycles (at 1 cycle of training)
      - ``top-retrain``
 
-The seven tests ``rewinds_retrain``, ``credit_first_edge``,
+The tests ``rewinds_retrain``, ``credit_first_edge``,
 ``link_down_irq``, ``init_in_active``, ``flush_ack_range``,
-``reinit_in_flush`` and ``coal_due`` each fail on the RTL before the fix
-of the fault they cover, and pass on the RTL in this tree. ``coal_due``
+``reinit_in_flush``, ``coal_due``, ``fall_fields`` and ``reinit_at_init``
+each fail on the RTL before the fix of the fault they cover, and pass on
+the RTL in this tree. ``fall_fields`` failed in 36 rotation checks and 8
+of its 43 timed totals before the credit fields were taken at the PHY's
+acceptance of the first beat, and ``reinit_at_init`` failed at the offset
+at which the re-init meets the INIT before the peer tag was recorded
+there. ``coal_due``
 checks the tighter bound of COAL_BOUND + 12 cycles for every total and
 passes with one cycle to spare at COAL_BOUND 48.
 

@@ -609,17 +609,10 @@ of its 80 measurements: a new flit leaves 1 or 3 cycles after link-up,
 and the go-back follows 4 cycles later, at 5 or 7. The first flit of the
 go-back is within 8 cycles in every retrain.
 
-On the RTL in this tree, ``make flink-test JOBS=2`` passed all 67 runs
-of the tests other than ``fall_ack_muted``: every unit test on its
-seeds, the top-level tests on seed 1 and
-``random`` on seeds 1 to 4. It took 8 minutes of wall time beside a
-layout run, and the seed 1 runs reached all 42 cover points. The
-top-level tests also passed on seeds 2 to 5, and ``random`` on seeds 5 to
-44, on the RTL before link control's flush copies, and these seeds were
-not run again. Run one at a time, the 34 top-level tests other
-than ``random`` take 35 seconds of wall time and about 2.3 minutes of
-processor time, because the simulator runs several threads, and
-``random`` takes 10 seconds on its four seeds.
+On the RTL in this tree, ``make test`` passed all 82 runs of the flit
+link: every unit test on its seeds, the top-level tests on seed 1,
+``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
+cover points reached are given in the coverage guide.
 
 On the RTL in this tree, ``nakq_retrain`` and ``retrain_ack_progress``
 pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
