@@ -655,7 +655,9 @@ Entry 0 walks classes 0, 1, ... 7 in strict round robin, one step per
 data or normal control flit whose first beat is sent, including one that a
 link fall then cuts short, starting at class 0 after reset and after every
 flush. A flit that a link fall drops before its first beat takes no
-step. Entry 1 carries, among the classes other than entry 0's, the class
+step. A beat is sent when the edge that ends its cycle samples
+``phy_link_up`` high, so a first beat driven in the cycle whose edge
+samples the fall is not sent. Entry 1 carries, among the classes other than entry 0's, the class
 whose total changed longest ago without being sent in either entry, and
 when none is pending, the class after entry 0's in the round robin. The
 two entries therefore never name one class, and every total goes out

@@ -526,7 +526,7 @@ A control flit is due in ACTIVE when either of these holds:
 
 Precisely, let ``c0`` be the first cycle in which the ack differs from the
 ack of the last data or control flit whose first beat left, or a NAK is
-waiting, with no such flit bound since. The control flit's first beat
+waiting, with no such flit sent since. The control flit's first beat
 leaves at least ACK_BOUND cycles after ``c0``, and with nothing else to
 send at most ACK_BOUND + 4 cycles after it, or ACK_BOUND + 6 when
 ACK_BOUND is 0. The same holds for REFRESH counted from the last data or
