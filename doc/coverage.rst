@@ -144,8 +144,8 @@ Latest figures
 The figures below were measured with ``make coverage`` on the RTL in this
 tree, in a clean clone. That run built the 15 unit testbenches in
 ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others with seed 1) and ran
-the 40 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 8, the
-others with seed 1). All 64 runs passed.
+the 42 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 8, the
+others with seed 1). All 66 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -161,8 +161,8 @@ others with seed 1). All 64 runs passed.
      - 47/47
      - 321/326
    * - ``rtl/coal/pal_coal.v``
-     - 46/47
-     - 171/178
+     - 48/48
+     - 217/224
    * - ``rtl/common/pal_ram_1r1w.v``
      - 13/13
      - 76/92
@@ -181,12 +181,12 @@ others with seed 1). All 64 runs passed.
    * - ``rtl/store/pal_cell_queue.v``
      - 39/39
      - 122/125
-   * - The other 13 files with points
+   * - The other 14 files with points
      - 530/530
-     - 1,260/1,260
+     - 1,264/1,264
    * - Total
-     - 863/876 (98.5%)
-     - 2,669/2,739 (97.4%)
+     - 865/877 (98.6%)
+     - 2,719/2,789 (97.5%)
 
 Both totals are above the 90% gate. The branch figure of the two RAM
 wrappers is low because each parameter set counts on its own, and the row
@@ -260,12 +260,10 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
        codes cannot be reached
 
 The figures below were measured with ``make flink-coverage`` in a clean
-clone, on the RTL in this tree but with NAK_RETRY resetting to 320. It
-built the 9 unit testbenches and the top-level testbench and made 69 runs,
-all of which passed. Those runs took seed 1 alone of ``uncorrectable``,
-which was then a test listed in ``KNOWN_FAIL``. The target now takes all
-eight seeds of ``uncorrectable``, 76 runs in all, and has not been run
-again on the reset value of 200. Under Verilator the top-level tests that randomize the
+clone, on the RTL in this tree. It built the 9 unit testbenches and the
+top-level testbench and made 82 runs, all of which passed, with
+``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. Under
+Verilator the top-level tests that randomize the
 most take longest (``goodput``, ``correctable`` and ``uncorrectable``, up
 to about 3 minutes each). Two tests once failed only under Verilator,
 because it draws the frame's ``dist`` before the inline constraints of
@@ -280,14 +278,14 @@ turned off in ``bad_frame``.
      - Lines of the line points
      - Branches of the branch points
    * - ``rtl/flink/enc/pal_fl_enc.v``
-     - 42/42
-     - 222/228
+     - 47/47
+     - 228/234
    * - ``rtl/flink/include/pal_fl_gf.vh``
      - 8/8
      - 18/24
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
      - 53/53
-     - 247/262
+     - 267/276
    * - ``rtl/flink/rpl/pal_fl_rpl.v``
      - 74/74
      - 322/357
@@ -295,8 +293,8 @@ turned off in ``bad_frame``.
      - 324/324
      - 1,156/1,156
    * - Total of ``rtl/flink/``
-     - 501/501 (100.0%)
-     - 1,965/2,027 (96.9%)
+     - 506/506 (100.0%)
+     - 1,991/2,047 (97.3%)
 
 Both totals are above the 90% gate.
 
