@@ -880,6 +880,32 @@ module tb;
   always @(posedge clk) if (rst_n && fk_flush) flush_count++;
 
   // Bring the DUT and the peer model to ACTIVE
+  // Drive a peer INIT or INIT_ACK in the access cycle of a CTRL.REINIT
+  // write, and check for one flush into INIT with the peer tag kept
+  task automatic reinit_with_flit(input bit [2:0] kind, input bit [9:0] echo, input string what);
+    int flushes0 = flush_count;
+    direct_rx = 1;
+    psel = 1;
+    pwrite = 1;
+    paddr = A_CTRL;
+    pwdata = 1;
+    wait_cycles(1);
+    penable = 1;
+    fd_rx_valid = 1;
+    fd_rx_type = kind;
+    fd_rx_tag = peer.own + 10'd1;
+    fd_rx_echo = echo;
+    fd_rx_seq = 0;
+    wait_cycles(1);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    fd_rx_valid = 0;
+    direct_rx = 0;
+    wait_cycles(1);
+    check(flush_count == flushes0 + 1 && fk_state == 3'(INIT) && m.peer_known, what);
+  endtask
+
   task automatic bring_up(input string what);
     phy_link_up = 1;
     wait_state(ACTIVE, 2000, what);
@@ -1546,55 +1572,13 @@ module tb;
     $display("lnk: re-init and peer INIT in one cycle");
     wr(A_CTRL, 1);
     bring_up("before the collision");
-    flushes0 = flush_count;
-    // Drive the INIT in the access cycle of a CTRL.REINIT write
-    direct_rx = 1;
-    psel = 1;
-    pwrite = 1;
-    paddr = A_CTRL;
-    pwdata = 1;
-    wait_cycles(1);
-    penable = 1;
-    fd_rx_valid = 1;
-    fd_rx_type = T_INIT;
-    fd_rx_tag = peer.own + 10'd1;
-    fd_rx_echo = 0;
-    fd_rx_seq = 0;
-    wait_cycles(1);
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    fd_rx_valid = 0;
-    direct_rx = 0;
-    wait_cycles(1);
-    check(flush_count == flushes0 + 1 && fk_state == 3'(INIT) && m.peer_known,
-          "collision gave more than one flush or lost the peer tag");
+    reinit_with_flit(T_INIT, 0, "collision gave more than one flush or lost the peer tag");
     bring_up("after the collision");
 
     // Repeat with an INIT_ACK that echoes the own tag from before the write
     $display("lnk: re-init and peer INIT_ACK in one cycle");
-    flushes0 = flush_count;
-    direct_rx = 1;
-    psel = 1;
-    pwrite = 1;
-    paddr = A_CTRL;
-    pwdata = 1;
-    wait_cycles(1);
-    penable = 1;
-    fd_rx_valid = 1;
-    fd_rx_type = T_INIT_ACK;
-    fd_rx_tag = peer.own + 10'd1;
-    fd_rx_echo = m.own;
-    fd_rx_seq = 0;
-    wait_cycles(1);
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    fd_rx_valid = 0;
-    direct_rx = 0;
-    wait_cycles(1);
-    check(flush_count == flushes0 + 1 && fk_state == 3'(INIT) && m.peer_known,
-          "INIT_ACK collision gave more than one flush, left INIT or lost the peer tag");
+    reinit_with_flit(T_INIT_ACK, m.own,
+                     "INIT_ACK collision gave more than one flush, left INIT or lost the peer tag");
     bring_up("after the INIT_ACK collision");
 
     $display("lnk: overlapping re-inits with the peer model");
