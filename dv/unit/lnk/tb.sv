@@ -557,6 +557,32 @@ module tb;
     count_answers = 0;
   endtask
 
+  // Check side A after a collision: INIT with the expected flushes and own
+  // tag, and either the peer tag kept and answered with INIT_ACK, or no
+  // peer tag and an INIT. IRQ_STATUS is read before the flit when asked.
+  task automatic expect_after_collision(input string what, input int flushes,
+                                        input int want_flushes, input logic [31:0] tags_before,
+                                        input bit kept, input logic [9:0] tag,
+                                        input bit check_irq, input int sent_before,
+                                        input int limit);
+    logic [31:0] tags;
+    logic [9:0] own;
+    own = tags_before[9:0] + 10'(want_flushes);
+    read_reg(0, 12'h030, tags);
+    check(state[0] == INIT && flushes == want_flushes, $sformatf(
+          "%s: state %0d and %0d flushes, expected INIT and %0d", what, state[0], flushes,
+          want_flushes));
+    if (kept)
+      check(tags[9:0] == own && tags[31] && tags[25:16] == tag, $sformatf(
+            "%s: TAGS %08h, expected own %0d and peer %0d recorded", what, tags, own, tag));
+    else
+      check(tags[9:0] == own && !tags[31], $sformatf(
+            "%s: TAGS %08h, expected own %0d and no peer", what, tags, own));
+    if (check_irq) expect_reg(0, 12'h008, 5'b00100, {"IRQ_STATUS after ", what});
+    if (kept) expect_flit_from_a(what, sent_before, limit, SUB_INIT_ACK, tags[9:0], tag);
+    else expect_flit_from_a(what, sent_before, limit, SUB_INIT, tags[9:0], 0);
+  endtask
+
   // Write CTRL.REINIT of side A so that it takes effect in the cycle in
   // which side A uses the given flit from the peer. Side B must be held in
   // reset, so that only this flit reaches side A.
@@ -1218,42 +1244,21 @@ module tb;
     wait_state(0, ACTIVE, 60, "before the collision in ACTIVE");
     wait_cycles(DELAY + 10);
     reinit_collision("INIT in ACTIVE", SUB_INIT, 10'h2A0, 0, 0, value_b, flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "INIT in ACTIVE: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h2A0, $sformatf(
-          "INIT in ACTIVE: TAGS %08h, expected own %0d and peer 672 recorded", value,
-          value_b[9:0] + 10'd1));
-    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after INIT and REINIT in ACTIVE");
-    expect_flit_from_a("INIT in ACTIVE", n, 10, SUB_INIT_ACK, value[9:0], 10'h2A0);
+    expect_after_collision("INIT in ACTIVE", flushes, 1, value_b, 1, 10'h2A0, 1, n, 10);
     finish_handshake("after INIT and REINIT in ACTIVE", 10'h2A0);
 
     $display("lnk: INIT_ACK with a new sender tag and REINIT in one cycle, in ACTIVE");
     read_reg(0, 12'h030, value_b);
     reinit_collision("new INIT_ACK in ACTIVE", SUB_INIT_ACK, 10'h2A1, value_b[9:0], 0, value_b,
                      flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "new INIT_ACK in ACTIVE: state %0d and %0d flushes, expected INIT and one", state[0],
-          flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h2A1, $sformatf(
-          "new INIT_ACK in ACTIVE: TAGS %08h, expected own %0d and peer 673 recorded", value,
-          value_b[9:0] + 10'd1));
-    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after a new INIT_ACK and REINIT in ACTIVE");
-    expect_flit_from_a("new INIT_ACK in ACTIVE", n, 10, SUB_INIT_ACK, value[9:0], 10'h2A1);
+    expect_after_collision("new INIT_ACK in ACTIVE", flushes, 1, value_b, 1, 10'h2A1, 1, n, 10);
     finish_handshake("after a new INIT_ACK and REINIT in ACTIVE", 10'h2A1);
 
     $display("lnk: peer INIT and REINIT in one cycle, in INIT");
     write_reg(0, 12'h000, 1);
     wait_cycles(10);
     reinit_collision("INIT in INIT", SUB_INIT, 10'h0F0, 0, 0, value_b, flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "INIT in INIT: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h0F0, $sformatf(
-          "INIT in INIT: TAGS %08h, expected own %0d and peer 240 recorded", value,
-          value_b[9:0] + 10'd1));
-    expect_flit_from_a("INIT in INIT", n, 10, SUB_INIT_ACK, value[9:0], 10'h0F0);
+    expect_after_collision("INIT in INIT", flushes, 1, value_b, 1, 10'h0F0, 0, n, 10);
     finish_handshake("after INIT and REINIT in INIT", 10'h0F0);
 
     // An INIT_ACK that echoes the tag from before the re-init must not
@@ -1264,13 +1269,7 @@ module tb;
     read_reg(0, 12'h030, value_b);
     reinit_collision("old echo in INIT", SUB_INIT_ACK, 10'h0F1, value_b[9:0], 0, value_b, flushes,
                      n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "old echo in INIT: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h0F1, $sformatf(
-          "old echo in INIT: TAGS %08h, expected own %0d and peer %0d", value, value_b[9:0] + 10'd1,
-          10'h0F1));
-    expect_flit_from_a("old echo in INIT", n, 10, SUB_INIT_ACK, value[9:0], 10'h0F1);
+    expect_after_collision("old echo in INIT", flushes, 1, value_b, 1, 10'h0F1, 0, n, 10);
     finish_handshake("after an old echo and REINIT in INIT", 10'h0F1);
 
     // A REINIT write during the flush walk is ignored, and the INIT is used
@@ -1282,14 +1281,8 @@ module tb;
     read_reg(0, 12'h004, value);
     check(value[6], "STATUS.FLUSH low before the collision in INIT");
     reinit_collision("INIT in INIT during a flush", SUB_INIT, 10'h155, 0, 0, value_b, flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 0, $sformatf(
-          "INIT in INIT during a flush: state %0d and %0d flushes, expected INIT and none",
-          state[0], flushes));
-    check(value[9:0] == value_b[9:0] && value[31] && value[25:16] == 10'h155, $sformatf(
-          "INIT in INIT during a flush: TAGS %08h, expected own %0d and peer 341 recorded", value,
-          value_b[9:0]));
-    expect_flit_from_a("INIT in INIT during a flush", n, 40, SUB_INIT_ACK, value[9:0], 10'h155);
+    expect_after_collision("INIT in INIT during a flush", flushes, 0, value_b, 1, 10'h155, 0, n,
+                           40);
     finish_handshake("after INIT and REINIT in INIT during a flush", 10'h155);
     wait_cycles(60);
 
@@ -1301,15 +1294,8 @@ module tb;
     check(value[6] && state[0] == ACTIVE, $sformatf(
           "STATUS %08h before the collision in ACTIVE, expected ACTIVE and FLUSH", value));
     reinit_collision("INIT in ACTIVE during a flush", SUB_INIT, 10'h157, 0, 0, value_b, flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "INIT in ACTIVE during a flush: state %0d and %0d flushes, expected INIT and one",
-          state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && value[31] && value[25:16] == 10'h157, $sformatf(
-          "INIT in ACTIVE during a flush: TAGS %08h, expected own %0d and peer 343 recorded", value,
-          value_b[9:0] + 10'd1));
-    expect_reg(0, 12'h008, 5'b00100, "IRQ_STATUS after INIT in ACTIVE during a flush");
-    expect_flit_from_a("INIT in ACTIVE during a flush", n, 10, SUB_INIT_ACK, value[9:0], 10'h157);
+    expect_after_collision("INIT in ACTIVE during a flush", flushes, 1, value_b, 1, 10'h157, 1, n,
+                           10);
     finish_handshake("after INIT and REINIT in ACTIVE during a flush", 10'h157);
     wait_cycles(60);
     flush_busy_cycles = 0;
@@ -1324,12 +1310,7 @@ module tb;
     rp_unacked[0] = 0;
     wait_cycles(DELAY + 10);
     reinit_collision("INIT in FAILED", SUB_INIT, 10'h158, 0, 0, value_b, flushes, n);
-    read_reg(0, 12'h030, value);
-    check(state[0] == INIT && flushes == 1, $sformatf(
-          "INIT in FAILED: state %0d and %0d flushes, expected INIT and one", state[0], flushes));
-    check(value[9:0] == value_b[9:0] + 10'd1 && !value[31], $sformatf(
-          "INIT in FAILED: TAGS %08h, expected own %0d and no peer", value, value_b[9:0] + 10'd1));
-    expect_flit_from_a("INIT in FAILED", n, 10, SUB_INIT, value[9:0], 0);
+    expect_after_collision("INIT in FAILED", flushes, 1, value_b, 0, 10'h158, 0, n, 10);
     finish_handshake("after INIT and REINIT in FAILED", 10'h158);
 
     $display("%0d passed, %0d failed", passed, failed);
