@@ -1027,11 +1027,13 @@ retrain counts and before RETRAIN_LIMIT is judged. Link control therefore
 compares ``fd_rx_ack`` with ``fr_oldest`` - 1 of a passing data or control
 flit itself and keeps the result and the ack for one cycle. Whether
 anything is left unacked is judged from that ack against ``fr_next_tx`` - 1
-rather than from ``fr_unacked``, which does not hold the ack yet. The
-retrain start marks the report of an ack it has counted, and the marked
-report neither clears the count nor counts as progress again. A training
-of one cycle returns the block to ACTIVE before that report arrives, so
-the mark, not the state, tells it apart.
+rather than from ``fr_unacked``, which does not hold the ack yet. In the
+cycle of ``fk_flush`` nothing counts as unacked, because ``fr_unacked``
+still holds the count from before the flush until the edge that ends that
+cycle. The retrain start marks the report of an ack it has counted, and
+the marked report neither clears the count nor counts as progress again.
+A training of one cycle returns the block to ACTIVE before that report
+arrives, so the mark, not the state, tells it apart.
 
 The flush is held in five registers that load the same next-state value
 in the same cycle: one for the register block and one for each unit that

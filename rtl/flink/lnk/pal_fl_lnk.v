@@ -263,7 +263,9 @@ module pal_fl_lnk (
   assign progress_new = fr_ack_progress && !progress_counted[0];
   assign progress_due = progress_new || ack_moved || ack_moves;
 
-  // Flits left unacked once the passing ack is applied
+  // Flits left unacked once the passing ack is applied. The replay
+  // controller clears fr_unacked only at the edge that ends the flush
+  // cycle, so nothing is taken as unacked while fk_flush is high.
   wire [PAL_FL_SEQ_W-1:0] last_tx;
   wire acks_all;
   wire unacked_left;
@@ -271,7 +273,7 @@ module pal_fl_lnk (
   assign last_tx = fr_next_tx - SEQ_ONE;
   assign acks_all = (ack_moves && (fd_rx_ack == last_tx)) ||
       (ack_moved && (rx_ack_s1 == last_tx));
-  assign unacked_left = (fr_unacked != {PAL_FL_WINDOW_W{1'b0}}) && !acks_all;
+  assign unacked_left = (fr_unacked != {PAL_FL_WINDOW_W{1'b0}}) && !acks_all && !fk_flush;
 
   // Retrain count and limit, after the ack of the same cycles
   wire [PAL_FL_THRESH_W:0] retrains_inc;

@@ -333,7 +333,7 @@ module tb;
       bit moved_before = ack_moved && !flush;
       bit reported = in.ack_progress && !counted[0];
       bit progress = reported || moved_before || moves;
-      int left = in.unacked;
+      int left = flush ? 0 : in.unacked;
       if (in.unacked != 0 && moves) left = 10'(in.next - in.rx_ack - 10'd1);
       else if (in.unacked != 0 && moved_before) left = 10'(in.next - moved_ack - 10'd1);
       now++;
@@ -972,21 +972,31 @@ module tb;
   // takes effect at the edge that ends cycle at, and the PHY then trains for
   // five cycles. STATUS is read once the block is back in ACTIVE, or a want
   // of -1 expects FAILED. A block in FAILED is brought back to ACTIVE by a
-  // re-init, so the next case starts clean.
-  task automatic ack_at_retrain(input int cause, input int at, input logic [15:0] down,
-                                input int released, input int want, input string what);
+  // re-init, so the next case starts clean. With kind T_INIT the flit at V
+  // is instead an INIT of a new peer session, and the replay controller's
+  // numbers fall to zero at the edge that ends the flush cycle V + 1.
+  task automatic ack_at_retrain(input int cause, input int at, input logic [31:0] down,
+                                input int released, input int want, input string what,
+                                input bit [2:0] kind = T_CTRL);
+    int flushes0 = flush_count;
     fr_oldest  = 10'd100;
     fr_next_tx = 10'd106;
     fr_unacked = 6;
     wait_cycles(2);
     direct_rx = 1;
-    fd_rx_type = T_CTRL;
+    fd_rx_type = kind;
+    fd_rx_tag = fk_echo + 10'd1;
+    fd_rx_echo = 0;
     fd_rx_seq = 0;
-    for (int k = -1; k < 16; k++) begin
+    for (int k = -1; k < $bits(down); k++) begin
       fd_rx_valid = k == 0;
       fd_rx_ack = (k == 0) ? 10'd99 + 10'(released) : 10'h3ff;
-      fr_ack_progress = k == 2;
-      if (k == 2) begin
+      fr_ack_progress = k == 2 && kind != T_INIT;
+      if (k == 2 && kind == T_INIT) begin
+        fr_oldest  = 0;
+        fr_next_tx = 0;
+        fr_unacked = 0;
+      end else if (k == 2) begin
         fr_oldest  = 10'd100 + 10'(released);
         fr_unacked = 6 - released;
       end
@@ -1001,6 +1011,8 @@ module tb;
     end
     direct_rx = 0;
     phy_link_up = 1;
+    if (kind == T_INIT)
+      check(flush_count == flushes0 + 1, $sformatf("%s: %0d flushes", what, flush_count - flushes0));
     if (want < 0) begin
       check(fk_state == 3'(FAILED), $sformatf("%s: state %0d, expected FAILED", what, fk_state));
     end else begin
@@ -1519,6 +1531,28 @@ module tb;
       fr_ack_progress = 0;
     end
     wr(A_RETRAIN_LIMIT, 4);
+
+    // A new peer session's INIT passes at V and flushes six unacked flits.
+    // A retrain that starts in the flush cycle or the next finds nothing
+    // unacked, so it ends in ACTIVE with RETRAINS 0 at either limit.
+    $display("lnk: retrain right after a new peer session's flush");
+    for (int limit = 0; limit <= 255; limit += 255) begin
+      wr(A_RETRAIN_LIMIT, limit);
+      for (int at = 1; at < 3; at++) begin
+        ack_at_retrain(BY_FALL, at, 32'h1 << at, 0, 0, $sformatf(
+                       "limit %0d, new peer session, one-cycle fall at V + %0d", limit, at),
+                       T_INIT);
+        ack_at_retrain(BY_FALL, at, 32'hF_FFFF << at, 0, 0, $sformatf(
+                       "limit %0d, new peer session, 20-cycle fall at V + %0d", limit, at),
+                       T_INIT);
+      end
+      ack_at_retrain(BY_SOFTWARE, 1, 0, 0, 0, $sformatf(
+                     "limit %0d, new peer session, CTRL.RETRAIN at V + 1", limit), T_INIT);
+      ack_at_retrain(BY_REQUEST, 1, 0, 0, 0, $sformatf(
+                     "limit %0d, new peer session, retrain request at V + 1", limit), T_INIT);
+    end
+    wr(A_RETRAIN_LIMIT, 4);
+    wr(A_IRQ_STATUS, 3'b111);
 
     $display("lnk: retrain limit");
     flushes0 = flush_count;
