@@ -1030,6 +1030,9 @@ anything is left unacked is judged from that ack against ``fr_next_tx`` - 1
 rather than from ``fr_unacked``, which does not hold the ack yet. In the
 cycle of ``fk_flush`` nothing counts as unacked, because ``fr_unacked``
 still holds the count from before the flush until the edge that ends that
+cycle. A retrain request from the replay controller in that
+cycle is dropped, because the go-back that raised it fell in the cycle
+that decided the flush, and the flush wins over a request of its own
 cycle. The retrain start marks the report of an ack it has counted, and
 the marked report neither clears the count nor counts as progress again.
 A training of one cycle returns the block to ACTIVE before that report

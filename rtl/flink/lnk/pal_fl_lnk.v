@@ -369,7 +369,10 @@ module pal_fl_lnk (
             need_ack   = 1'b1;
           end else begin
             need_ack = peer_repeat || peer_confirm;
-            if (fr_retrain_req || sw_retrain) begin
+
+            // A replay request seen in the flush cycle was raised by a
+            // go-back in the cycle that decided the flush, so the flush wins
+            if ((fr_retrain_req && !fk_flush) || sw_retrain) begin
               if (over_limit) begin
                 state_next = PAL_FL_LK_FAILED;
                 go_failed  = 1'b1;

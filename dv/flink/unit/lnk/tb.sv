@@ -334,6 +334,7 @@ module tb;
       bit reported = in.ack_progress && !counted[0];
       bit progress = reported || moved_before || moves;
       int left = flush ? 0 : in.unacked;
+      bit asked = (in.retrain_req && !flush) || in.sw_retrain;
       if (in.unacked != 0 && moves) left = 10'(in.next - in.rx_ack - 10'd1);
       else if (in.unacked != 0 && moved_before) left = 10'(in.next - moved_ack - 10'd1);
       now++;
@@ -413,7 +414,7 @@ module tb;
                 owe_flit(1);
                 answers++;
               end
-              if (in.retrain_req || in.sw_retrain) begin
+              if (asked) begin
                 retrain_asked = 1;
                 start_retrain(in, 0, progress, left);
                 if (state == RETRAIN) counted = {moves, moved_before};
@@ -1056,6 +1057,81 @@ module tb;
     phy_link_up = 1;
   endtask
 
+  // A replay timer expiry in cycle V that takes REWINDS above
+  // RETRAIN_THRESH reaches link control as fr_retrain_req in cycle V + 1, so
+  // it meets a new peer INIT that passes in V in the flush cycle. The flush
+  // wins and the request is dropped: the block stays ACTIVE, answers the
+  // INIT and counts no retrain. A block left in RETRAIN or FAILED is brought
+  // back to ACTIVE for the next case.
+  task automatic request_in_flush(input int limit, input bit [9:0] tag, input string what);
+    logic [31:0] retrains0;
+    logic [31:0] lost0;
+    logic [31:0] value;
+    int bind0;
+    wr(A_RETRAIN_LIMIT, limit);
+    rd(A_COUNTERS + 4 * C_RETRAIN, retrains0);
+    rd(A_COUNTERS + 4 * C_TX_LOST, lost0);
+    check(fk_state == 3'(ACTIVE), $sformatf("%s: state %0d before the INIT", what, fk_state));
+
+    // Show six flits unacked and one failed replay, as the replay
+    // controller does up to the flush cycle
+    fr_oldest  = 10'd100;
+    fr_next_tx = 10'd106;
+    fr_unacked = 6;
+    fr_rewinds = 1;
+    wait_cycles(2);
+    bind0 = last_bind;
+
+    // Pass the INIT in cycle V
+    direct_rx   = 1;
+    fd_rx_valid = 1;
+    fd_rx_type  = T_INIT;
+    fd_rx_tag   = tag;
+    fd_rx_echo  = 0;
+    fd_rx_seq   = 0;
+    wait_cycles(1);
+
+    // Raise the request of the expiry in V in the flush cycle, V + 1
+    fd_rx_valid = 0;
+    direct_rx = 0;
+    fr_retrain_req = 1;
+    check(fk_flush, $sformatf("%s: no flush after the INIT", what));
+    wait_cycles(1);
+
+    // Restart the replay controller's numbers from V + 2, as the flush does
+    fr_retrain_req = 0;
+    fr_oldest = 0;
+    fr_next_tx = 0;
+    fr_unacked = 0;
+    fr_rewinds = 0;
+    check(fk_state == 3'(ACTIVE) && !fk_retrain_start, $sformatf(
+          "%s: state %0d, retrain start %0b after the flush", what, fk_state, fk_retrain_start));
+    wait_cycles(20);
+    check(fk_state == 3'(ACTIVE) && !phy_retrain_req, $sformatf(
+          "%s: state %0d, phy_retrain_req %0b 20 cycles after the flush", what, fk_state,
+          phy_retrain_req));
+    check(last_bind > bind0, $sformatf("%s: INIT not answered", what));
+    rd(A_STATUS, value);
+    check(value == 32'h0000_0012, $sformatf("%s: STATUS %08h, expected 00000012", what, value));
+    rd(A_COUNTERS + 4 * C_RETRAIN, value);
+    check(value == retrains0, $sformatf(
+          "%s: RETRAIN counter %0d, expected %0d", what, value, retrains0));
+    rd(A_COUNTERS + 4 * C_TX_LOST, value);
+    check(value == lost0 + 6, $sformatf("%s: TX_LOST %0d, expected %0d", what, value, lost0 + 6));
+
+    // Bring the block back to ACTIVE
+    if (fk_state == 3'(RETRAIN)) begin
+      phy_retrain(5);
+      wait_state(ACTIVE, 5, $sformatf("%s: relink", what));
+    end else if (fk_state == 3'(FAILED)) begin
+      wr(A_CTRL, 1);
+      inject(T_INIT_ACK, tag, fk_tag, 0);
+      wait_state(ACTIVE, 40, $sformatf("%s: re-init after FAILED", what));
+    end
+    wr(A_IRQ_STATUS, 3'b111);
+    wr(A_RETRAIN_LIMIT, 4);
+  endtask
+
   task automatic do_reset(input int cycles_low);
     @(posedge clk);
     #3;
@@ -1548,8 +1624,8 @@ module tb;
       end
       ack_at_retrain(BY_SOFTWARE, 1, 0, 0, 0, $sformatf(
                      "limit %0d, new peer session, CTRL.RETRAIN at V + 1", limit), T_INIT);
-      ack_at_retrain(BY_REQUEST, 1, 0, 0, 0, $sformatf(
-                     "limit %0d, new peer session, retrain request at V + 1", limit), T_INIT);
+      request_in_flush(limit, 10'd700 + 10'(limit), $sformatf(
+                       "limit %0d, new peer session, replay request at V + 1", limit));
     end
     wr(A_RETRAIN_LIMIT, 4);
     wr(A_IRQ_STATUS, 3'b111);
