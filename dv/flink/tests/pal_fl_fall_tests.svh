@@ -1,4 +1,4 @@
-// Link falls at a bound flit, and a re-init that meets a peer INIT
+// Link falls at a bound flit, and flushes that meet a re-init or a fall
 
 // A NAK and an ack change bound into a flit that a link fall mutes
 class fl_test_fall_nak_ack extends fl_test_linkup;
@@ -575,5 +575,293 @@ class fl_test_fall_ack_muted extends fl_test_linkup;
                            muted, missed, carried));
     if (muted == 0) env.model.fail(1, "no fall muted the control flit, so the case was not reached");
     env.drain();
+  endtask
+endclass
+
+// A new session of A flushes B, and B's link falls in the same cycles
+class fl_test_retrain_after_flush extends fl_test_linkup;
+  localparam int DELAY = 10;
+  localparam int FLITS = 6;
+  localparam int SETTLE = 300;
+  int limits[$];
+  int offsets[$];
+  int lengths[$];
+  string failed[$];
+  int cases;
+
+  function new(fl_env env, string name);
+    super.new(env, name);
+    limits  = '{0, 255, 0, 255, 0, 255, 0, 255, 0, 255, 0, 255};
+    offsets = '{1, 1, 1, 1, 2, 2, 2, 2, 0, 0, 0, 0};
+    lengths = '{1, 1, 20, 20, 1, 1, 20, 20, 1, 1, 20, 20};
+  endfunction
+
+  // A holds its ack of B's flits for ACK_BOUND cycles, and REFRESH is
+  // longer than the test, so B's flits stay unacked until A's re-init
+  virtual function void configure();
+    env.cfg.set_defaults();
+    env.cfg.load_pct = '{0, 0};
+    env.cfg.ack_bound = 200;
+    env.cfg.refresh = 50000;
+    env.cfg.replay_timer = 60000;
+    env.cfg.retrain_thresh = 255;
+    env.phy.set_delay(DELAY);
+    // Print every error, because each failed case restarts both blocks
+    // and its errors are its own
+    env.model.max_errors = 400;
+  endfunction
+
+  function void fail_case(string label, string msg);
+    env.model.fail(1, {label, ": ", msg});
+  endfunction
+
+  task read_counter(int s, int index, output longint value);
+    bit [31:0] v;
+    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * index), v);
+    value = v;
+  endtask
+
+  // B sends six flits, A re-inits before it acks them, and A's INIT passes
+  // at B in cycle V. B's link is first sampled low at V + offset for
+  // length cycles.
+  task run_case(string label, int limit, int offset, int length);
+    bit [31:0] status;
+    bit [31:0] tx_seq;
+    bit [31:0] tags;
+    bit [31:0] irq;
+    bit [9:0] tag_a;
+    bit [9:0] tag_b;
+    bit [9:0] want_tag_b;
+    bit [9:0] base;
+    longint lost_base;
+    longint count_base;
+    longint model_lost;
+    longint model_count;
+    longint lost;
+    longint count;
+    longint last;
+    longint pass;
+    longint low;
+    longint up_before;
+    longint up;
+    longint reads_done;
+    longint renewed;
+    bit want_failed;
+    int want_state;
+    int want_retrains;
+    int want_lost;
+    int want_count;
+    bit answered_old;
+    bit got_reply;
+    sent_t reply;
+    fl_side m;
+
+    // Expect at V the retrain to win and the INIT to be ignored, and from
+    // V + 1 on the flush to leave nothing unacked for the retrain to count
+    want_failed = offset == 0 && limit == 0;
+    want_state = want_failed ? LK_FAILED : LK_ACTIVE;
+    want_retrains = offset == 0 ? 1 : 0;
+    want_lost = offset == 0 ? 0 : FLITS;
+    want_count = want_failed ? 0 : 1;
+
+    // Set B's limit and clear both interrupt states
+    env.apb[1].write(PAL_FL_REG_RETRAIN_LIMIT, limit);
+    for (int s = 0; s < 2; s++) env.apb[s].write(PAL_FL_REG_IRQ_STATUS, 3'b111);
+
+    // Note B's state, counts and tags at the quiet start
+    env.apb[1].read(PAL_FL_REG_STATUS, status);
+    env.apb[1].read(PAL_FL_REG_TX_SEQ, tx_seq);
+    if (status[2:0] != LK_ACTIVE || status[23:16] != 0 || tx_seq[9:0] != tx_seq[25:16]) begin
+      fail_case(label, $sformatf("B is not quiet at the start: STATE %0d, RETRAINS %0d, TX_SEQ.OLDEST %0d NEXT %0d",
+                                 status[2:0], status[23:16], tx_seq[9:0], tx_seq[25:16]));
+      return;
+    end
+    base = tx_seq[25:16];
+    read_counter(1, PAL_FL_CNT_TX_LOST, lost_base);
+    read_counter(1, PAL_FL_CNT_RETRAIN, count_base);
+    model_lost = env.model.side[1].cnt[PAL_FL_CNT_TX_LOST];
+    model_count = env.model.side[1].cnt[PAL_FL_CNT_RETRAIN];
+    env.apb[0].read(PAL_FL_REG_TAGS, tags);
+    tag_a = tags[9:0] + 10'd1;
+    env.apb[1].read(PAL_FL_REG_TAGS, tags);
+    tag_b = tags[9:0];
+    want_tag_b = tag_b + (offset == 0 ? 10'd1 : 10'd2);
+
+    // Send six flits from B
+    env.progress($sformatf("%s: B sends flits %0d to %0d", label, base, base + 10'(FLITS - 1)));
+    for (int k = 0; k < FLITS; k++) env.drv[1].push(good_frame());
+    wait_data(1, 0, int'(base + 10'(FLITS - 1)), 300, last);
+    env.apb[1].read(PAL_FL_REG_TX_SEQ, tx_seq);
+    if (last < 0 || tx_seq[9:0] != base || tx_seq[25:16] != base + 10'(FLITS)) begin
+      fail_case(label, $sformatf("B holds TX_SEQ.OLDEST %0d NEXT %0d, expected %0d and %0d, so the case was not reached",
+                                 tx_seq[9:0], tx_seq[25:16], base, base + 10'(FLITS)));
+      return;
+    end
+
+    // Re-init A and find the cycle V in which its INIT passes at B
+    env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
+    last = -1;
+    for (int c = 0; c < 200 && last < 0; c++) begin
+      env.cycles(1);
+      if (env.phy.rx_hdr_cycle[1] == env.cycle && env.phy.rx_hdr[1].ftype == PAL_FL_TYPE_INIT &&
+          env.phy.rx_hdr[1].tag == tag_a)
+        last = env.cycle;
+    end
+    if (last < 0) begin
+      fail_case(label, $sformatf("A's INIT with tag %0d never reached B, so the case was not reached", tag_a));
+      return;
+    end
+    pass = last + fl_model::PASS_DELAY;
+
+    // Ask for the drop two cycles ahead, because the PHY model drives the
+    // new level after the next edge
+    while (env.cycle < pass + offset - 2) env.cycles(1);
+    up_before = env.phy.linkup_cycle;
+    env.phy.link_drop(length);
+    wait_link_up(up_before, 200, up);
+    low = env.phy.linkdown_cycle;
+    env.progress($sformatf("%s: INIT %0d passes at B at V = %0d, B low from %0d to link-up at %0d",
+                           label, tag_a, pass, low, up));
+    if (low != pass + offset || up - low != length) begin
+      fail_case(label, $sformatf("B saw the link low from %0d to %0d, expected %0d to %0d, so the edge was not reached",
+                                 low, up, pass + offset, pass + offset + length));
+      return;
+    end
+
+    // Read B after link-up, before A's renewed INIT can pass at B
+    env.cycles(2);
+    env.apb[1].read(PAL_FL_REG_STATUS, status);
+    read_counter(1, PAL_FL_CNT_TX_LOST, lost);
+    env.apb[1].read(PAL_FL_REG_IRQ_STATUS, irq);
+    read_counter(1, PAL_FL_CNT_RETRAIN, count);
+    reads_done = env.cycle;
+    renewed = -1;
+    for (int i = first_from(0, low); i < env.phy.sent[0].size() && renewed < 0; i++)
+    if (env.phy.sent[0][i].hdr.ftype == PAL_FL_TYPE_INIT)
+      renewed = env.phy.sent[0][i].start + 3 + env.phy.delay + fl_model::PASS_DELAY;
+    $display("%s: after link-up STATE %0d, RETRAINS %0d, TX_LOST +%0d, RETRAIN +%0d, IRQ_STATUS %03b, read by %0d, A's next INIT passes at B at %0d",
+             label, status[2:0], status[23:16], lost - lost_base, count - count_base, irq[2:0],
+             reads_done, renewed);
+    if (renewed >= 0 && renewed <= reads_done)
+      fail_case(label, $sformatf("A's next INIT passed at B at %0d, before the reads ended at %0d",
+                                 renewed, reads_done));
+
+    // Check the retrain against the flush
+    if (status[2:0] != want_state)
+      fail_case(label, $sformatf("STATUS.STATE %0d after link-up, expected %0d", status[2:0], want_state));
+    if (!want_failed && status[23:16] != want_retrains)
+      fail_case(label, $sformatf("STATUS.RETRAINS %0d after link-up, expected %0d", status[23:16],
+                                 want_retrains));
+    if (offset > 0 && lost == lost_base)
+      fail_case(label, "the flush counted nothing in TX_LOST, so the case was not reached");
+    else if (lost - lost_base != want_lost)
+      fail_case(label, $sformatf("TX_LOST grew by %0d by link-up, expected %0d", lost - lost_base, want_lost));
+    if (count - count_base != want_count)
+      fail_case(label, $sformatf("RETRAIN grew by %0d, expected %0d", count - count_base, want_count));
+    if (irq[PAL_FL_IRQ_FAILED_BIT] != want_failed)
+      fail_case(label, $sformatf("IRQ_STATUS.FAILED %b after link-up, expected %b",
+                                 irq[PAL_FL_IRQ_FAILED_BIT], want_failed));
+    if (irq[PAL_FL_IRQ_LOST_BIT] != (offset > 0))
+      fail_case(label, $sformatf("IRQ_STATUS.LOST %b after link-up, expected %b", irq[PAL_FL_IRQ_LOST_BIT],
+                                 offset > 0));
+
+    // Compare the model once it has replayed link-up
+    while (env.model.model_time <= up + 3) env.cycles(1);
+    m = env.model.side[1];
+    if (m.state != want_state || (!want_failed && m.retrains != want_retrains) ||
+        m.cnt[PAL_FL_CNT_TX_LOST] - model_lost != want_lost ||
+        m.cnt[PAL_FL_CNT_RETRAIN] - model_count != want_count)
+      fail_case(label, $sformatf("the model gives STATE %0d, RETRAINS %0d, TX_LOST +%0d, RETRAIN +%0d after link-up, expected %0d, %0d, +%0d, +%0d",
+                                 m.state, m.retrains, m.cnt[PAL_FL_CNT_TX_LOST] - model_lost,
+                                 m.cnt[PAL_FL_CNT_RETRAIN] - model_count, want_state, want_retrains,
+                                 want_lost, want_count));
+
+    // Bring B back with a re-init when it failed
+    if (status[2:0] == LK_FAILED) begin
+      env.progress($sformatf("%s: B in FAILED, re-init of B", label));
+      env.apb[1].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
+    end
+    env.wait_both_active();
+    env.cycles(SETTLE);
+
+    // Check B's end state, its counts over the case and its tags
+    env.apb[1].read(PAL_FL_REG_STATUS, status);
+    env.apb[1].read(PAL_FL_REG_IRQ_STATUS, irq);
+    read_counter(1, PAL_FL_CNT_TX_LOST, lost);
+    read_counter(1, PAL_FL_CNT_RETRAIN, count);
+    env.apb[1].read(PAL_FL_REG_TAGS, tags);
+    $display("%s: at the end STATE %0d, RETRAINS %0d, TX_LOST +%0d, RETRAIN +%0d, IRQ_STATUS %03b, TAGS.LOCAL %0d PEER %0d",
+             label, status[2:0], status[23:16], lost - lost_base, count - count_base, irq[2:0], tags[9:0],
+             tags[25:16]);
+    if (status[2:0] != LK_ACTIVE || status[23:16] != 0)
+      fail_case(label, $sformatf("STATE %0d and RETRAINS %0d at the end, expected ACTIVE (2) and 0",
+                                 status[2:0], status[23:16]));
+    if (lost == lost_base)
+      fail_case(label, "no flit of B was counted in TX_LOST, so the case was not reached");
+    else if (lost - lost_base != FLITS)
+      fail_case(label, $sformatf("TX_LOST grew by %0d, expected %0d", lost - lost_base, FLITS));
+    if (count - count_base != want_count)
+      fail_case(label, $sformatf("RETRAIN grew by %0d by the end, expected %0d", count - count_base, want_count));
+    if (irq[PAL_FL_IRQ_FAILED_BIT] != want_failed)
+      fail_case(label, $sformatf("IRQ_STATUS.FAILED %b at the end, expected %b", irq[PAL_FL_IRQ_FAILED_BIT],
+                                 want_failed));
+    if (tags[9:0] != want_tag_b || tags[25:16] != tag_a + 10'd1 || !tags[PAL_FL_TAGS_PEER_VALID_BIT])
+      fail_case(label, $sformatf("TAGS.LOCAL %0d PEER %0d valid %b, expected %0d and %0d valid",
+                                 tags[9:0], tags[25:16], tags[PAL_FL_TAGS_PEER_VALID_BIT], want_tag_b,
+                                 tag_a + 10'd1));
+
+    // Check that B never answered the INIT of tag V and answered the renewed one
+    answered_old = 0;
+    got_reply = 0;
+    for (int i = first_from(1, last); i < env.phy.sent[1].size(); i++) begin
+      sent_t f;
+      f = env.phy.sent[1][i];
+      if (f.hdr.ftype != PAL_FL_TYPE_INIT_ACK) continue;
+      if (f.hdr.echo == tag_a) answered_old = 1;
+      if (!got_reply) reply = f;
+      got_reply = 1;
+    end
+    if (answered_old)
+      fail_case(label, $sformatf("B sent an INIT_ACK echoing tag %0d, which the retrain drops", tag_a));
+    if (!got_reply || reply.hdr.echo != tag_a + 10'd1)
+      fail_case(label, $sformatf("B's first INIT_ACK after V echoes %s, expected tag %0d",
+                                 got_reply ? $sformatf("tag %0d", reply.hdr.echo) : "nothing", tag_a + 10'd1));
+
+    // Compare both blocks with the model
+    for (int s = 0; s < 2; s++) begin
+      env.sb.check_counters(s);
+      env.sb.check_state(s);
+    end
+  endtask
+
+  // One case, then a fresh start of both blocks when it failed, so that
+  // the next case starts in step with the model
+  task trial(int limit, int offset, int length);
+    string label;
+    int errors;
+    label = $sformatf("limit %0d, %0d-cycle fall at V%s", limit, length,
+                      offset == 0 ? "" : $sformatf(" + %0d", offset));
+    errors = env.model.errors;
+    cases++;
+    run_case(label, limit, offset, length);
+    errors = env.model.errors - errors;
+    if (errors == 0) begin
+      env.progress($sformatf("%s: passed", label));
+      return;
+    end
+    env.progress($sformatf("%s: FAILED with %0d errors, restarting both blocks", label, errors));
+    failed.push_back($sformatf("%s (%0d errors)", label, errors));
+    bring_up();
+    env.cycles(SETTLE);
+  endtask
+
+  virtual task body();
+    env.load(0);
+    env.cycles(SETTLE);
+    env.progress("A starts a new session while B's link falls, with six flits of B unacked");
+    foreach (offsets[i]) trial(limits[i], offsets[i], lengths[i]);
+    env.drain();
+    env.progress($sformatf("%0d of %0d cases failed", failed.size(), cases));
+    foreach (failed[i]) $display("failed case: %s", failed[i]);
   endtask
 endclass

@@ -166,6 +166,10 @@ package pal_fl_tests_pkg;
         fl_test_retrain_ack_request t = new(env, name);
         return t;
       end
+      "retrain_after_flush": begin
+        fl_test_retrain_after_flush t = new(env, name);
+        return t;
+      end
       "random": begin
         fl_test_random t = new(env, name);
         return t;
