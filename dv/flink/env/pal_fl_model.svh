@@ -163,17 +163,34 @@ class fl_model;
   // ---------------------------------------------------------------------------
 
   // A request is handled after the timers, so that the expiry that raised
-  // it is counted first
+  // it is counted first. A CTRL.RETRAIN write waits for the flits that pass
+  // in its cycle, because their acks are applied first and a new peer
+  // session among them drops the request.
   function void step(longint t);
     fl_event reqs[$];
+    fl_event writes[$];
     if (buckets.exists(t)) begin
       for (int i = 0; i < buckets[t].size(); i++)
       if (buckets[t][i].kind == EV_REQ) reqs.push_back(buckets[t][i]);
+      else if (retrain_write(buckets[t][i])) writes.push_back(buckets[t][i]);
       else handle(buckets[t][i], t);
       buckets.delete(t);
     end
+    foreach (writes[i]) handle(writes[i], t);
     for (int s = 0; s < 2; s++) timers(s, t);
     foreach (reqs[i]) handle(reqs[i], t);
+  endfunction
+
+  function bit retrain_write(fl_event e);
+    return e.kind == EV_WRITE && e.addr == PAL_FL_REG_CTRL && e.data[PAL_FL_CTRL_RETRAIN_BIT] &&
+        !e.data[PAL_FL_CTRL_REINIT_BIT];
+  endfunction
+
+  // Whether the events of edge t hold a fall of the link
+  function bit falls_at(longint t);
+    if (!buckets.exists(t)) return 0;
+    foreach (buckets[t][i]) if (buckets[t][i].kind == EV_LINK && !buckets[t][i].data[0]) return 1;
+    return 0;
   endfunction
 
   function void handle(fl_event e, longint t);
@@ -189,7 +206,7 @@ class fl_model;
       EV_LINK: link_event(e.data[0], t);
       EV_RX: rx_flit(e.side, e.flit, longint'(e.data), t);
       EV_CUT: if (!side[e.side].in_reset) side[e.side].cnt[PAL_FL_CNT_CUT]++;
-      EV_REQ: if (side[e.side].state == LK_ACTIVE) retrain_entry(e.side, t);
+      EV_REQ: if (side[e.side].state == LK_ACTIVE) request_retrain(e.side, t, 1);
       EV_WRITE: reg_write(e.side, e.addr, e.data, t);
       EV_FIRST: first_beat(e.side, t);
       EV_WHOLE: whole_flit(e.side, e.payload, t);
@@ -281,15 +298,31 @@ class fl_model;
   endfunction
 
   function void enter_failed(int s, longint t);
+    if (side[s].state == LK_ACTIVE) side[s].left_active = t;
     side[s].state = LK_FAILED;
     side[s].irq_status[PAL_FL_IRQ_FAILED_BIT] = 1;
     cov.hit(CP_FAILED);
     if (trace) $display("[%0d] model: %s enters FAILED", t, names[s]);
   endfunction
 
+  // A flush decided in the cycle of a retrain request wins, and the
+  // request is dropped, so a block must not then ask the PHY for one
+  function void request_retrain(int s, longint t, bit seen);
+    if (side[s].flush_decided == t) begin
+      if (seen)
+        fail(s, $sformatf("retrain requested from cycle %0d, in which a flush was decided", t));
+      else if (trace) $display("[%0d] model: %s drops CTRL.RETRAIN for the flush", t, names[s]);
+      return;
+    end
+    retrain_entry(s, t);
+  endfunction
+
+  // An INIT_ACK still owed is dropped, so the flits after link-up need not
+  // follow one
   function void retrain_entry(int s, longint t);
     fl_side m;
     m = side[s];
+    m.need_init_ack = 0;
     if (m.unacked() > 0) begin
       if (m.retrains + 1 > m.limit) begin
         enter_failed(s, t);
@@ -298,6 +331,7 @@ class fl_model;
       m.retrains++;
     end else m.retrains = 0;
     m.cnt[PAL_FL_CNT_RETRAIN]++;
+    m.left_active = t;
     m.state = LK_RETRAIN;
     m.rewinds = 0;
     m.retrain_entry = t;
@@ -339,6 +373,7 @@ class fl_model;
     e.cycle = t + 1;
     e.data = by_peer;
     buckets[t+1].push_front(e);
+    side[s].flush_decided = t;
   endfunction
 
   function void flush(int s, longint t, bit by_peer);

@@ -212,6 +212,11 @@ endfunction
 function void fl_model::init_rx(int s, hdr_t h, longint t);
   fl_side m;
   m = side[s];
+  // Ignore the flit when a fall of the link in its cycle wins
+  if (falls_at(t) && (m.state == LK_INIT || m.state == LK_ACTIVE)) begin
+    if (trace) $display("[%0d] model: %s ignores INIT or INIT_ACK at the link fall", t, names[s]);
+    return;
+  end
   if (h.ftype == PAL_FL_TYPE_INIT) begin
     if (m.state == LK_INIT) begin
       if (m.peer_valid && m.peer == h.tag) cov.hit(CP_INIT_REPEATED);

@@ -67,10 +67,14 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
   fl_side rx;
   hdr_t h;
   bit grace;
+  bit bound_active;
   m = side[s];
   rx = m;
   h = flit_hdr(f);
   grace = start - m.flush_cycle <= FLUSH_GRACE;
+  // The first beat leaves two cycles after the boundary, so a flit that
+  // starts up to two cycles after the block left ACTIVE was bound in ACTIVE
+  bound_active = start <= m.left_active + 2;
   if (trace)
     $display(
         "[%0d] model: %s sends type %0d seq %0d ack %0d nak %0d/%0d+%0d",
@@ -91,7 +95,7 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
                           h.echo, m.old_peer));
       return;
     end
-    if (m.state != LK_INIT && m.state != LK_ACTIVE)
+    if (m.state != LK_INIT && m.state != LK_ACTIVE && !bound_active && start - link_fall > 2)
       fail(s, $sformatf("INIT or INIT_ACK sent in link state %0d", m.state));
     if (h.tag != m.tag) fail(s, $sformatf("tag %0d sent, model tag %0d", h.tag, m.tag));
     m.need_init_ack = 0;
@@ -110,14 +114,15 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
     else if (start > m.answer_from) m.answer_by = -1;
     return;
   end
-  if (m.state != LK_ACTIVE && !grace && start - link_fall > 2 && start > m.fail_grace)
+  if (m.state != LK_ACTIVE && !grace && !bound_active && start - link_fall > 2 &&
+      start > m.fail_grace)
     fail(s, $sformatf("%s flit sent in link state %0d", h.ftype == 0 ? "data" : "control", m.state
          ));
   if (m.need_init_ack && m.flush_cycle >= 0 && start > m.flush_cycle + 2)
     fail(s, "flit of the new session sent ahead of its INIT or INIT_ACK");
-  // A flit bound before the flush leaves whole with its old header; the
-  // new session starts with INIT or INIT_ACK
-  if (m.need_init_ack && start <= m.flush_cycle + 2) begin
+  // A flit bound before the flush leaves whole with its old header, also
+  // when a retrain then drops the owed INIT_ACK
+  if (m.flush_cycle >= 0 && start <= m.flush_cycle + 2) begin
     if (h.nak == PAL_FL_NAK_SEL) m.cnt[PAL_FL_CNT_SNAK_SENT]++;
     if (h.nak == PAL_FL_NAK_GOBACK) m.cnt[PAL_FL_CNT_GNAK_SENT]++;
     if (h.ftype == PAL_FL_TYPE_DATA) begin
@@ -209,7 +214,7 @@ function void fl_model::reg_write(int s, bit [11:0] addr, bit [31:0] data, longi
       // The state changes at the write and the flush follows; both are
       // taken in the flush cycle, so flits bound before it count as old
       if (data[PAL_FL_CTRL_REINIT_BIT]) schedule_flush(s, t, 0);
-      else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) retrain_entry(s, t);
+      else if (data[PAL_FL_CTRL_RETRAIN_BIT] && m.state == LK_ACTIVE) request_retrain(s, t, 0);
     end
     PAL_FL_REG_IRQ_STATUS: m.irq_status &= ~data[2:0];
     PAL_FL_REG_IRQ_ENABLE: m.irq_enable = data[2:0];
