@@ -32,7 +32,7 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
                 fl_model_p1_bypass_moves_e fl_model_p2_read_meets_write \
                 fl_model_p3_bypass_behind_delivery nakq_retrain retrain_ack_progress \
                 fall_nak_ack fall_ack_muted reinit_peer_init retrain_ack_short retrain_ack_limit0 \
-                retrain_ack_request random
+                retrain_ack_request retrain_flush_sweep random
 FL_SEEDS_random ?= 1 2 3 4
 FL_SEEDS_uncorrectable ?= 1 2 3 4 5 6 7 8
 
