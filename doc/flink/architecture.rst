@@ -1025,13 +1025,15 @@ flit passes. An ack that passed in ACTIVE in the cycle a retrain starts,
 or in the cycle before, must still clear STATUS.RETRAINS before the
 retrain counts and before RETRAIN_LIMIT is judged. Link control therefore
 compares ``fd_rx_ack`` with ``fr_oldest`` - 1 of a passing data or control
-flit itself and keeps the result and the ack for one cycle. Whether
-anything is left unacked is judged from that ack against ``fr_next_tx`` - 1
-rather than from ``fr_unacked``, which does not hold the ack yet. The
-retrain start marks the report of an ack it has counted, and the marked
-report neither clears the count nor counts as progress again. A training
-of one cycle returns the block to ACTIVE before that report arrives, so
-the mark, not the state, tells it apart.
+flit itself and keeps the result and the ack for one cycle.
+``fr_unacked`` does not hold that ack yet, so flits count as left unacked
+only when ``fr_unacked`` is not zero and the ack is not ``fr_next_tx`` - 1.
+In the cycle of ``fk_flush`` nothing counts as left unacked, because
+``fr_unacked`` still holds the flits that the flush counts lost until the
+edge that ends that cycle. The retrain start marks the report of an ack
+it has counted, and the marked report neither clears the count nor counts
+as progress again. A training of one cycle returns the block to ACTIVE
+before that report arrives, so the mark, not the state, tells it apart.
 
 The flush is held in five registers that load the same next-state value
 in the same cycle: one for the register block and one for each unit that

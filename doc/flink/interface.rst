@@ -879,7 +879,10 @@ decided it, and the lost flits are counted in that cycle.
   in RX_LOST. E, D and H become 0, the bitmap and NAK queue are emptied,
   a go-back NAK is disarmed and the hole timer restarts. A flit whose
   first beat has been delivered is completed and not counted.
-* Link: STATUS.RETRAINS is cleared.
+* Link: STATUS.RETRAINS is cleared. A retrain entered at the edge that
+  ends the cycle in which ``fk_flush`` is high finds no transmitted flit
+  unacked, so it makes STATUS.RETRAINS zero and does not enter FAILED by
+  RETRAIN_LIMIT.
 * IRQ_STATUS.LOST is set when the flush counts at least one flit in
   TX_LOST or RX_LOST.
 

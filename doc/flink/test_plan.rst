@@ -439,6 +439,42 @@ Tests
        cycle after it, the same INIT_ACK must leave within 12 cycles of the
        pass. After each trial both blocks must be ACTIVE with the tags the
        model gives.
+   * - ``retrain_after_flush``
+     - A 10-cycle channel, RETRAIN_THRESH at 255 and REPLAY_TIMER at
+       60,000. B holds transmitted data flits that are not acked when a
+       software re-init of A gives it an INIT with a new tag, which passes
+       at B in cycle V and flushes it. B's ``phy_link_up`` then falls
+       without a request, first sampled low at V + 1 for 1 or 20 cycles,
+       with RETRAIN_LIMIT at 0 and at 255. The flush leaves nothing
+       unacked (interface specification, Flush and Retrain), so B must
+       return to ACTIVE after link-up with STATUS.RETRAINS 0,
+       IRQ_STATUS.FAILED clear and the RETRAIN counter one higher. Falls
+       first sampled at V + 2 must give the same. At V the fall wins over
+       the INIT (Collisions), and B must do what the model gives. A case
+       whose flush counts no flit in TX_LOST, or whose fall misses its
+       edge, fails the test.
+   * - ``retrain_flush_sweep``
+     - Both directions loaded. A is re-initialized by software again and
+       again, and B is given a retrain at one of the edges V - 1 to V + 3,
+       where V is the cycle in which A's INIT passes at B: a fall of
+       ``phy_link_up`` first sampled low at that edge, for 1 to 30 cycles,
+       or a CTRL.RETRAIN write that takes effect there, with B's
+       RETRAIN_LIMIT drawn from 0, 1 and 255. Each trial is judged against
+       the model on STATUS.STATE, STATUS.RETRAINS, TX_LOST, RX_LOST,
+       IRQ_STATUS.FAILED and the RETRAIN counter, by the Flush, Retrain and
+       Collisions rules. At V a fall wins over the INIT and the flush wins
+       over a CTRL.RETRAIN, and from V + 1 to V + 3 the flush has left
+       nothing unacked. The test reports every trial, and fails on any
+       mismatch or when an offset is never reached.
+   * - ``flunit-lnk``, flush then retrain
+     - Cases of the link control unit test, on its own bench. A new-peer
+       INIT passes at V, and ``phy_link_up`` is low from edge V + 1 for 1
+       or 20 cycles, with RETRAIN_LIMIT at 0 and at 255. A CTRL.RETRAIN
+       write and a pulse of ``fr_retrain_req`` are placed at the same edge,
+       which ends the cycle in which ``fk_flush`` is high. By the Flush and
+       Retrain rules each must enter RETRAIN, not FAILED, with
+       STATUS.RETRAINS 0, and return to ACTIVE after link-up. A fall from
+       edge V + 2 must give the same.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss, software re-inits, resets of
@@ -612,7 +648,13 @@ go-back is within 8 cycles in every retrain.
 On the RTL in this tree, ``make test`` passed all 82 runs of the flit
 link: every unit test on its seeds, the top-level tests on seed 1,
 ``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
-cover points reached are given in the coverage guide.
+cover points reached are given in the coverage guide. FIGURE?
+
+On the RTL in this tree, ``retrain_after_flush``, ``retrain_flush_sweep``
+and ``flunit-lnk`` pass on seeds 1 to 3. FIGURE? On the RTL before link
+control took nothing as unacked in the flush cycle,
+``retrain_after_flush`` failed in FIGURE? of its FIGURE? cases and
+``retrain_flush_sweep`` in FIGURE? of its FIGURE? trials.
 
 On the RTL in this tree, ``nakq_retrain`` and ``retrain_ack_progress``
 pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
