@@ -179,6 +179,14 @@ link state after the flush, so after CTRL.REINIT the block in INIT records
 the peer tag and owes an INIT_ACK. A frame whose first beat is taken in the
 flush cycle is taken as the first of the new session.
 
+An INIT or INIT_ACK that passes in the cycle of a fall of ``phy_link_up``
+is ignored in INIT and ACTIVE, because the retrain wins. A CTRL.RETRAIN
+write is applied after the flits that pass in its cycle, so their acks
+count first, and a retrain request in a cycle that decides a flush is
+dropped. A retrain drops an INIT_ACK still owed. A flit that starts up to
+two cycles after its block left ACTIVE, or an INIT or INIT_ACK bound
+before a link fall, was bound in time and is accepted.
+
 The counters are exact, except in the cases below, where the model allows
 a slack and gives it when it reports a mismatch:
 
@@ -439,6 +447,48 @@ Tests
        cycle after it, the same INIT_ACK must leave within 12 cycles of the
        pass. After each trial both blocks must be ACTIVE with the tags the
        model gives.
+   * - ``retrain_after_flush``
+     - A 10-cycle channel, RETRAIN_THRESH at 255 and REPLAY_TIMER at
+       60,000. B holds six transmitted data flits that are not acked when
+       a software re-init of A gives it an INIT with a new tag, which
+       passes at B in cycle V and flushes it. B's ``phy_link_up`` then
+       falls, first sampled low at V, V + 1 or V + 2, for 1 or 20 cycles,
+       with RETRAIN_LIMIT at 0 and at 255 (12 cases). From V + 1 the flush
+       leaves nothing unacked (interface specification, Flush and
+       Retrain), so B must return to ACTIVE after link-up with
+       STATUS.RETRAINS 0, IRQ_STATUS.FAILED clear, TX_LOST 6 higher and
+       the RETRAIN counter one higher. At V the fall wins over the INIT
+       (Collisions), so B must count no flit lost and show RETRAINS 1, or
+       enter FAILED at RETRAIN_LIMIT 0. B is read after link-up and before
+       A's next INIT can pass, and the model must agree. A case whose
+       flush counts no flit in TX_LOST, or whose fall misses its edge,
+       fails the test.
+   * - ``retrain_flush_sweep``
+     - Both directions at 60% load, RETRAIN_THRESH at 255, REPLAY_TIMER at
+       4,000. A is re-initialized by software again and again, and B is
+       given a retrain at one of the edges V - 1 to V + 3, where V is the
+       cycle in which A's INIT passes at B: a fall of ``phy_link_up``
+       first sampled low at that edge, for 1 to 30 cycles, or a
+       CTRL.RETRAIN write that takes effect there, with B's RETRAIN_LIMIT
+       at 0, 1 or 255. Each of the 30 combinations runs once in each of 20
+       rounds, in random order (600 trials). Each trial is judged against
+       the model on STATUS.STATE, STATUS.RETRAINS, TX_LOST, RX_LOST,
+       IRQ_STATUS.FAILED and the RETRAIN counter, by the Flush, Retrain and
+       Collisions rules. At V - 1 and V a fall wins over the INIT, at V the
+       flush wins over a CTRL.RETRAIN, and from V + 1 the flush has left
+       nothing unacked. The test reports every trial and a table per
+       offset, and fails on any mismatch or when an offset is never
+       reached.
+   * - ``flunit-lnk``, flush then retrain
+     - Cases of the link control unit test, on its own bench. A new-peer
+       INIT passes at V with six flits unacked, and ``phy_link_up`` is low
+       from edge V + 1 or V + 2 for 1 or 20 cycles, or a CTRL.RETRAIN
+       write takes effect at edge V + 1, with RETRAIN_LIMIT at 0 and at
+       255. By the Flush and Retrain rules each must enter RETRAIN, not
+       FAILED, and return to ACTIVE with STATUS.RETRAINS 0. A replay
+       controller request in the flush cycle, as a go-back in cycle V
+       raises it, must be dropped (Collisions): the block stays ACTIVE,
+       answers the INIT and counts no retrain.
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss, software re-inits, resets of
@@ -485,7 +535,7 @@ fails the test. The measured values are from seed 1 on the first wired
    * - First flit of the go-back after link-up, 40 retrains of 1 to
        2,000 cycles
      - at most 8 cycles, no new flit ahead of it
-     - 7, with a new flit ahead of it (fails)
+     - 5, no new flit ahead of it
      - ``make fltop-retrain``
 
 Gate-level runs
@@ -603,16 +653,18 @@ above. A reset of one block in mid-traffic ran on the netlist only as
 What was run
 ------------
 
-``retrain`` was changed after the runs below to require the go-back
-ahead of every new flit after link-up. On the release RTL it fails in 79
-of its 80 measurements: a new flit leaves 1 or 3 cycles after link-up,
-and the go-back follows 4 cycles later, at 5 or 7. The first flit of the
-go-back is within 8 cycles in every retrain.
-
-On the RTL in this tree, ``make test`` passed all 82 runs of the flit
-link: every unit test on its seeds, the top-level tests on seed 1,
+On the RTL in this tree, ``make flink-test`` passed all 84 runs of the
+flit link: every unit test on its seeds, the top-level tests on seed 1,
 ``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
 cover points reached are given in the coverage guide.
+
+On the RTL in this tree, ``retrain_after_flush``, ``retrain_flush_sweep``
+and ``flunit-lnk`` pass on seeds 1 to 3 under the simulator. On the RTL
+before link control took nothing as unacked in the flush cycle and
+dropped a replay request there, with the same testbench, all three fail
+on seed 1: ``retrain_after_flush`` in the 4 of its 12 cases whose fall
+is first sampled at V + 1, ``retrain_flush_sweep`` in all 120 of its 600
+trials at V + 1, and ``flunit-lnk`` in every new case at V + 1.
 
 On the RTL in this tree, ``nakq_retrain`` and ``retrain_ack_progress``
 pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
