@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 166.0
+     - 51.0
    * - Worst path slack before buffering
-     - -157.6
+     - -166.7
    * - Total negative slack before buffering
-     - -12,523.3
+     - -16,976.3
    * - Cells
-     - 94,320
+     - 94,342
    * - Registers
      - 15,362
    * - Cell area
-     - 47,346.7
+     - 47,340.8
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,27 +51,29 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 266.7
+     - 326.7
    * - ``u_enc``
-     - 1,059.1
+     - 652.4
    * - ``u_lnk``
-     - 492.3
+     - 384.6
    * - ``u_rpl``
-     - 146.4
+     - 116.0
    * - ``u_rx``
-     - -157.6
+     - -166.7
    * - ``u_tx``
-     - 372.0
+     - 559.2
 
-On the layout estimate the worst path runs from link control's state
-(``u_lnk.fk_active``) through the encoder's choice at a flit boundary into
-the entries of the receive sequencer's NAK queue (``u_rx.u_nakq``), which
-the choice pops. Before buffering the worst path runs from link control's
-flush copy for the encoder (``u_lnk.fk_flush_enc``) along the same route,
-36 cells deep, and misses by 157.6 ps, because the choice fans out to
-over a hundred pins before any buffer is placed. The figures before
-buffering move by a hundred ps or more between runs on nearly the same
-RTL. Every unit laid out alone meets timing at both corners.
+The worst path, on the layout estimate and before buffering alike, runs
+from the ACK_BOUND register (``u_lnk.u_regs.fk_ack_bound``) through the
+encoder's ack wait compare, a chain of twelve full adders, and its choice
+at a flit boundary into the write pointer of the receive sequencer's NAK
+queue (``u_rx.u_nakq``), which the choice pops. It is 41 cells deep and
+misses by 166.7 ps before buffering, because the choice fans out to over
+a hundred pins before any buffer is placed. The figures move by a hundred
+ps or more between runs on nearly the same RTL: the run before the last
+change to link control met the layout estimate by 166.0 ps, with its
+worst path starting at link control's state. Every unit laid out alone
+meets timing at both corners.
 
 Layout
 ------
@@ -92,7 +94,7 @@ stops it unless you add ``-k``.
 ``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
 flow, and it defaults to every core of the machine.
 
-The whole flit link has 94,172 cells after ``make flink-synth``, past
+The whole flit link has 94,342 cells after ``make flink-synth``, past
 the 40,000 at which the requirements allow a smaller layout, so it is
 laid out unit by unit, with
 the bridge's layout configuration (``syn/config.mk``) and constraints
@@ -117,12 +119,14 @@ negative setup, hold, recovery or removal slack at the slow (WC) and fast
 Layout results
 --------------
 
-Measured by ``make flpnr-<unit> SYN_THREADS=2`` for each of the six units,
-on the RTL in this tree and with the constraints and settings in ``syn/``.
-``dec``, ``tx``, ``rpl`` and ``rx`` were laid out before the last changes
-to link control and the encoder, which touched neither their RTL nor a
-file they include. Cells are the standard cells after layout, with
-buffers and tap cells. Slack is in ps, area in um2.
+Measured by ``make flpnr-<unit>`` for each of the six units
+(``SYN_THREADS=2``, and 4 for ``lnk``), on the RTL in this tree and with
+the constraints and settings in ``syn/``. ``dec``, ``tx``, ``rpl`` and
+``rx`` were laid out before the last changes to link control and the
+encoder, and ``enc`` before the last change to link control. Those
+changes touched neither their RTL nor a file they include. Cells are the
+standard cells after layout, with buffers and tap cells. Slack is in ps,
+area in um2.
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +150,10 @@ buffers and tap cells. Slack is in ps, area in um2.
      - 18,445.4
      - 40%
    * - ``lnk``
-     - 5,261
-     - 669.6
+     - 5,258
+     - 670.4
      - 0
-     - 1,847.5
+     - 1,848.1
      - 40%
    * - ``tx``
      - 32,037
@@ -203,14 +207,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 126.6
      - 60.5
    * - ``lnk``
-     - 729.6
-     - 1,369.7
-     - 39.6
-     - 26.5
-     - 1,783.4
-     - 1,880.6
-     - 75.1
-     - 48.2
+     - 762.0
+     - 1,389.5
+     - 36.4
+     - 30.1
+     - 1,732.8
+     - 1,854.3
+     - 93.7
+     - 55.0
    * - ``tx``
      - 824.3
      - 1,172.4
@@ -267,11 +271,11 @@ fast corner, and the proof:
      - 10 min
      - PASS
    * - ``lnk``
-     - 5,115 of 5,115
+     - 5,112 of 5,112
      - 0
-     - 107.6
+     - 107.2
      - Equal
-     - 2 min
+     - 1 min
      - PASS
    * - ``tx``
      - 34,150 of 34,150

@@ -599,7 +599,7 @@ The reset check was seen to fail on a copy of the netlist in which the
 reset pin of the ``phy_retrain_req`` flop was tied high. Both blocks
 reported an unknown ``phy_retrain_req`` in all 780 checked cycles.
 
-Results on the netlist of the RTL in this tree (94,092 cells, 15,347
+Results on the netlist of the RTL in this tree (94,342 cells, 15,362
 registers, 14 macros), seed 1:
 
 .. list-table::
