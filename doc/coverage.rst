@@ -261,7 +261,7 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
 
 The figures below were measured with ``make flink-coverage`` in a clean
 clone, on the RTL in this tree. It built the 9 unit testbenches and the
-top-level testbench and made 82 runs, all of which passed, with
+top-level testbench and made 84 runs, all of which passed, with
 ``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. Under
 Verilator the top-level tests that randomize the
 most take longest (``goodput``, ``correctable`` and ``uncorrectable``, up
@@ -285,7 +285,7 @@ turned off in ``bad_frame``.
      - 18/24
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
      - 53/53
-     - 267/276
+     - 270/276
    * - ``rtl/flink/rpl/pal_fl_rpl.v``
      - 74/74
      - 322/357
@@ -294,7 +294,7 @@ turned off in ``bad_frame``.
      - 1,156/1,156
    * - Total of ``rtl/flink/``
      - 506/506 (100.0%)
-     - 1,991/2,047 (97.3%)
+     - 1,994/2,047 (97.4%)
 
 Both totals are above the 90% gate.
 
