@@ -219,7 +219,7 @@ class fl_test_fall_nak_ack extends fl_test_linkup;
 endclass
 
 // A peer INIT that passes at B in the cycle in which B's CTRL.REINIT takes effect
-class fl_test_reinit_peer_init extends fl_test;
+class fl_test_reinit_peer_init extends fl_test_linkup;
   int offsets[$];
   int exact;
 
@@ -256,13 +256,7 @@ class fl_test_reinit_peer_init extends fl_test;
 
     // Wait for A's first INIT at B's port
     env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
-    last = -1;
-    for (int c = 0; c < 400 && last < 0; c++) begin
-      env.cycles(1);
-      if (env.phy.rx_hdr_cycle[1] == env.cycle && env.phy.rx_hdr[1].ftype == PAL_FL_TYPE_INIT &&
-          env.phy.rx_hdr[1].tag == tag_a)
-        last = env.cycle;
-    end
+    wait_init(1, tag_a, 400, last);
     if (last < 0) begin
       env.model.fail(1, $sformatf("%s: A's INIT with tag %0d never reached B", label, tag_a));
       return;
@@ -700,13 +694,7 @@ class fl_test_retrain_after_flush extends fl_test_linkup;
 
     // Re-init A and find the cycle V in which its INIT passes at B
     env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
-    last = -1;
-    for (int c = 0; c < 200 && last < 0; c++) begin
-      env.cycles(1);
-      if (env.phy.rx_hdr_cycle[1] == env.cycle && env.phy.rx_hdr[1].ftype == PAL_FL_TYPE_INIT &&
-          env.phy.rx_hdr[1].tag == tag_a)
-        last = env.cycle;
-    end
+    wait_init(1, tag_a, 200, last);
     if (last < 0) begin
       fail_case(label, $sformatf("A's INIT with tag %0d never reached B, so the case was not reached", tag_a));
       return;

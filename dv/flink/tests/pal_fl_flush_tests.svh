@@ -183,13 +183,7 @@ class fl_test_retrain_flush_sweep extends fl_test_linkup;
     // Re-init A and wait for its first INIT at B's port
     tag_a = env.model.side[0].tag + 10'd1;
     env.apb[0].write(PAL_FL_REG_CTRL, 1 << PAL_FL_CTRL_REINIT_BIT);
-    last = -1;
-    for (int c = 0; c < 400 && last < 0; c++) begin
-      env.cycles(1);
-      if (env.phy.rx_hdr_cycle[1] == env.cycle && env.phy.rx_hdr[1].ftype == PAL_FL_TYPE_INIT &&
-          env.phy.rx_hdr[1].tag == tag_a)
-        last = env.cycle;
-    end
+    wait_init(1, tag_a, 400, last);
     pass = last + fl_model::PASS_DELAY;
     entry = pass + offset;
     label = $sformatf("%s at %s, RETRAIN_LIMIT %0d", trigger, at_v(offset), limit);

@@ -30,6 +30,18 @@ class fl_test_linkup extends fl_test;
     end
   endtask
 
+  // Cycle of the last beat of an INIT with tag received at port s, or -1
+  // when it does not come within max_cycles
+  task wait_init(int s, bit [9:0] tag, int max_cycles, output longint last);
+    last = -1;
+    for (int n = 0; n < max_cycles && last < 0; n++) begin
+      env.cycles(1);
+      if (env.phy.rx_hdr_cycle[s] == env.cycle && env.phy.rx_hdr[s].ftype == PAL_FL_TYPE_INIT &&
+          env.phy.rx_hdr[s].tag == tag)
+        last = env.cycle;
+    end
+  endtask
+
   // Index of the first flit of port s that starts at or after cycle c
   function int first_from(int s, longint c);
     for (int i = env.phy.sent[s].size() - 1; i >= 0; i--)

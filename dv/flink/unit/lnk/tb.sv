@@ -967,6 +967,13 @@ module tb;
   localparam int BY_SOFTWARE = 1;
   localparam int BY_REQUEST = 2;
 
+  // Re-init a block in FAILED and answer its INIT as a peer with tag
+  task automatic leave_failed(input bit [9:0] tag, input string what);
+    wr(A_CTRL, 1);
+    inject(T_INIT_ACK, tag, fk_tag, 0);
+    wait_state(ACTIVE, 40, $sformatf("%s: re-init after FAILED", what));
+  endtask
+
   // As ack_at_fall, with the training given cycle by cycle. Cycle 0 is V.
   // For a fall, phy_link_up is low in each cycle whose bit is set in down.
   // A CTRL.RETRAIN write or a request of the replay controller instead
@@ -1031,9 +1038,7 @@ module tb;
 
     // Leave FAILED through a re-init
     if (fk_state == 3'(FAILED)) begin
-      wr(A_CTRL, 1);
-      inject(T_INIT_ACK, 10'd301, fk_tag, 0);
-      wait_state(ACTIVE, 40, $sformatf("%s: re-init after FAILED", what));
+      leave_failed(10'd301, what);
       wr(A_IRQ_STATUS, 3'b111);
     end
   endtask
@@ -1123,11 +1128,7 @@ module tb;
     if (fk_state == 3'(RETRAIN)) begin
       phy_retrain(5);
       wait_state(ACTIVE, 5, $sformatf("%s: relink", what));
-    end else if (fk_state == 3'(FAILED)) begin
-      wr(A_CTRL, 1);
-      inject(T_INIT_ACK, tag, fk_tag, 0);
-      wait_state(ACTIVE, 40, $sformatf("%s: re-init after FAILED", what));
-    end
+    end else if (fk_state == 3'(FAILED)) leave_failed(tag, what);
     wr(A_IRQ_STATUS, 3'b111);
     wr(A_RETRAIN_LIMIT, 4);
   endtask
