@@ -6,6 +6,7 @@ BUILD ?= build
 
 include tools/synth.mk
 include tools/pnr.mk
+include tools/mutants.mk
 include syn/syn.mk
 include syn/pnr.mk
 
@@ -224,6 +225,18 @@ mutants: $(call mutant_results,bridge,dv/mutants.tsv)
 $(BUILD)/mutants/%.result: FORCE
 	@mkdir -p $(@D)
 	@$(TIME_JOB) python3 scripts/mutants.py --block $(word 1,$(subst -, ,$*)) one $(word 2,$(subst -, ,$*)) --result $@
+
+# Prove a mutant that survived its test equal to the RTL at MUTANT_TOP.
+# scripts/mutants.py calls this with the mutated copy and a work folder.
+MUTANT_LIST ?= $(FILES)
+MUTANT_RESETS ?= rst_n
+MUTANT_LIBS = $(SYN_LIBS) $(if $(filter tm,$(MUTANT_BLOCK)),$(TM_SIDE_LIB))
+
+.PHONY: mutant-proof
+mutant-proof:
+	@test -n "$(MUTANT_TOP)" -a -d "$(MUTANT_COPY)" -a -n "$(MUTANT_OUT)" \
+	  || { echo "mutant proof: MUTANT_TOP, MUTANT_COPY and MUTANT_OUT are needed"; exit 1; }
+	@$(call mutant_proof,$(MUTANT_TOP),$(MUTANT_LIST),$(MUTANT_COPY),$(MUTANT_OUT),$(MUTANT_LIBS),$(MUTANT_RESETS))
 
 clean:
 	rm -rf $(BUILD)

@@ -19,6 +19,7 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 BLOCKS = {
     "bridge": {
         "table": "dv/mutants.tsv",
+        "files": "rtl/pal_bridge.f",
         "rtl": "rtl",
         "include": ["rtl/include", "rtl/common"],
         "units": {
@@ -37,6 +38,7 @@ BLOCKS = {
     },
     "flink": {
         "table": "dv/flink/mutants.tsv",
+        "files": "rtl/pal_flink.f",
         "rtl": "rtl/flink",
         "include": ["rtl/flink/include", "rtl/common"],
         "units": {
@@ -51,6 +53,7 @@ BLOCKS = {
     },
     "tm": {
         "table": "dv/tm/mutants.tsv",
+        "files": "rtl/pal_tm.f",
         "rtl": "rtl/tm",
         "include": ["rtl/tm/include", "rtl/common"],
         "units": {
@@ -264,29 +267,89 @@ def run_one(block, row):
             ["make", "-C", work, row["test"]], capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "timed out"
+    log = result.stdout + result.stderr
     with open(os.path.join(work, "mutant.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    return row, "killed" if result.returncode != 0 else "survived"
+        handle.write(log)
+    if result.returncode == 0:
+        if not row["note"].startswith("equivalent"):
+            return row, "survived"
+        return row, prove(block, row, work, path)
+    # Only a failure at run time kills: a check, an assertion or the
+    # testbench's own cycle watchdog
+    if RUN_FAILURE.search(log):
+        return row, "killed"
+    if BUILD_ERROR.search(log):
+        return row, "does not build"
+    return row, "no verdict"
+
+
+RUN_FAILURE = re.compile(r"^(ERROR|FATAL): \S+:\d+", re.M)
+BUILD_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+PROOF_TOP = re.compile(r"^equivalent at (\w+):")
+
+
+def prove(block, row, work, path):
+    """Prove a surviving mutant equal to the RTL at its proof's top.
+
+    The top is the module named by a note 'equivalent at <module>: ...',
+    or else the module of the mutated file.
+    """
+    named = PROOF_TOP.match(row["note"])
+    if named:
+        top = named.group(1)
+    else:
+        with open(path) as handle:
+            found = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
+        if not found:
+            return "proof failed"
+        top = found.group(1)
+    out = os.path.join(work, "proof")
+    result = subprocess.run(
+        ["make", "-C", ROOT, "--no-print-directory", "mutant-proof", f"MUTANT_TOP={top}",
+         f"MUTANT_LIST={block['files']}", f"MUTANT_COPY={work}", f"MUTANT_OUT={out}",
+         f"MUTANT_BLOCK={block['name']}"],
+        capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "proof.log"), "w") as handle:
+        handle.write(log)
+    proved = result.returncode == 0 and f"mutant proof: {top} equivalent" in log
+    return "proved" if proved else "proof failed"
 
 
 def verdict_line(row, verdict):
-    """Return the report line of one mutant and whether it counts as a pass."""
+    """Return the report line of one mutant and its class in the count."""
     note = row.get("note") or ""
-    accepted = verdict == "survived" and note.split(":")[0] in ("equivalent", "waived")
+    waived = verdict == "survived" and note.startswith("waived")
+    shown = "waived" if waived else verdict
+    reason = f" ({note})" if verdict == "proved" or waived else ""
     line = (f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
-            f"{row['operator']:<16} {verdict}{' (' + note + ')' if accepted else ''}")
-    return line, verdict == "killed" or accepted
+            f"{row['operator']:<16} {shown}{reason}")
+    return line, shown
 
 
 def summarize(rows, verdicts):
-    survivors = 0
+    """Print one line a row and the counts; pass only if every row is
+    killed, proved or waived, with at most MAX_WAIVED waived."""
+    counts = {}
     for row, verdict in zip(rows, verdicts):
-        line, passed = verdict_line(row, verdict)
+        line, shown = verdict_line(row, verdict)
         print(line, flush=True)
-        if not passed:
-            survivors += 1
-    print(f"{len(rows) - survivors} passed, {survivors} failed")
-    return 1 if survivors else 0
+        counts[shown] = counts.get(shown, 0) + 1
+    killed = counts.pop("killed", 0)
+    proved = counts.pop("proved", 0)
+    waived = counts.pop("waived", 0)
+    failed = sum(counts.values())
+    others = "".join(f", {n} {name}" for name, n in sorted(counts.items()))
+    print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
+          f"{waived} waived{others}")
+    if waived > MAX_WAIVED:
+        print(f"mutants: {waived} rows waived, more than the {MAX_WAIVED} allowed")
+        failed += waived - MAX_WAIVED
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+MAX_WAIVED = 2
 
 
 def table_rows(block, units=None, ids=None):
@@ -354,7 +417,7 @@ def main():
     report_parser.add_argument("--results", required=True)
     report_parser.add_argument("--units", nargs="*", default=[])
     args = parser.parse_args()
-    block = BLOCKS[args.block]
+    block = dict(BLOCKS[args.block], name=args.block)
     if args.command == "draw":
         draw(block, args.units, args.count, args.seed, args.kind)
         return 0
