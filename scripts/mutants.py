@@ -321,13 +321,15 @@ def verdict_line(row, verdict):
     note = row.get("note") or ""
     waived = verdict == "survived" and note.startswith("waived")
     shown = "waived" if waived else verdict
-    reason = f" ({note})" if verdict == "proved" or waived else ""
+    reason = ""
+    if verdict == "proved" or waived:
+        reason = f" ({note.split(':', 1)[-1].strip()})"
     line = (f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
             f"{row['operator']:<16} {shown}{reason}")
     return line, shown
 
 
-def summarize(rows, verdicts):
+def summarize(rows, verdicts, name):
     """Print one line a row and the counts; pass only if every row is
     killed, proved or waived, with at most MAX_WAIVED waived."""
     counts = {}
@@ -340,10 +342,10 @@ def summarize(rows, verdicts):
     waived = counts.pop("waived", 0)
     failed = sum(counts.values())
     others = "".join(f", {n} {name}" for name, n in sorted(counts.items()))
-    print(f"mutants: {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
+    print(f"mutants: {name}, {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
           f"{waived} waived{others}")
     if waived > MAX_WAIVED:
-        print(f"mutants: {waived} rows waived, more than the {MAX_WAIVED} allowed")
+        print(f"mutants: {name}, {waived} rows waived, more than the {MAX_WAIVED} allowed")
         failed += waived - MAX_WAIVED
     print(f"{len(rows) - failed} passed, {failed} failed")
     return 1 if failed else 0
@@ -364,7 +366,7 @@ def run(block, units, jobs, ids=()):
         return 1
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         verdicts = [verdict for _, verdict in pool.map(lambda row: run_one(block, row), rows)]
-    return summarize(rows, verdicts)
+    return summarize(rows, verdicts, block["name"])
 
 
 def run_single(block, ident, result):
@@ -394,7 +396,7 @@ def report(block, name, results, units=None):
                 verdicts.append(handle.read().strip() or "no verdict")
         except OSError:
             verdicts.append("no verdict")
-    return summarize(rows, verdicts)
+    return summarize(rows, verdicts, block["name"])
 
 
 def main():
