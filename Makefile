@@ -163,7 +163,7 @@ unit-%:
 	@test -f dv/unit/$*/files.f || { echo "no dv/unit/$*/files.f"; exit 1; }
 	@for s in $(call seeds_of,$*); do \
 	  echo "unit $* seed $$s"; \
-	  $(call sim_run,dv/unit/$*/files.f,tb,$$s) || exit 1; \
+	  $(call sim_run,dv/unit/$*/files.f,tb,$$s) $(sim_flags_$*) || exit 1; \
 	done
 
 # Read the design as synthesis does; refuse latches, loops and bad drivers

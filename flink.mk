@@ -97,7 +97,7 @@ flunit-%:
 	@test -f dv/flink/unit/$*/files.f || { echo "no dv/flink/unit/$*/files.f"; exit 1; }
 	@for s in $(call fl_seeds_of,$*); do \
 	  echo "flunit $* seed $$s"; \
-	  $(call sim_run,dv/flink/unit/$*/files.f,tb,$$s) || exit 1; \
+	  $(call sim_run,dv/flink/unit/$*/files.f,tb,$$s) $(sim_flags_$*) || exit 1; \
 	done
 
 # One flit link top-level test, output to the terminal
