@@ -2,13 +2,16 @@
 """Draw and run the one-line RTL mutants of a block's table."""
 
 import argparse
+import collections
 import csv
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -261,30 +264,65 @@ def run_one(block, row):
             capture_output=True, text=True)
         if parse.returncode != 0:
             return row, "does not build"
-    # A wall-clock time-out is reported on its own and never counts as a kill
-    try:
-        result = subprocess.run(
-            ["make", "-C", work, row["test"]], capture_output=True, text=True, timeout=900)
-    except subprocess.TimeoutExpired:
+    returncode, seen = run_test(work, row["test"])
+    if returncode is None:
         return row, "timed out"
-    log = result.stdout + result.stderr
-    with open(os.path.join(work, "mutant.log"), "w") as handle:
-        handle.write(log)
-    if result.returncode == 0:
+    if returncode == 0:
         if not row["note"].startswith("equivalent"):
             return row, "survived"
         return row, prove(block, row, work, path)
     # Only a failure at run time kills: a check, an assertion or the
     # testbench's own cycle watchdog
-    if RUN_FAILURE.search(log):
+    if "run failure" in seen:
         return row, "killed"
-    if BUILD_ERROR.search(log):
+    if "build error" in seen:
         return row, "does not build"
     return row, "no verdict"
 
 
-RUN_FAILURE = re.compile(r"^(ERROR|FATAL): \S+:\d+", re.M)
-BUILD_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+LOG_HEAD = 20000
+LOG_TAIL = 200
+TEST_TIMEOUT = 900
+
+
+def run_test(work, test):
+    """Run a test in the mutated copy and keep the head and tail of its log.
+
+    Every line is scanned for run-time failures and build errors, so a long
+    log costs no memory. A wall-clock time-out gives no return code and is
+    reported on its own, never as a kill.
+    """
+    seen = set()
+    tail = collections.deque(maxlen=LOG_TAIL)
+    skipped = 0
+    process = subprocess.Popen(["make", "-C", work, test], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    timer = threading.Timer(TEST_TIMEOUT, os.killpg, (process.pid, signal.SIGKILL))
+    timer.start()
+    with open(os.path.join(work, "mutant.log"), "w") as log:
+        for count, line in enumerate(process.stdout):
+            if RUN_FAILURE.match(line):
+                seen.add("run failure")
+            elif BUILD_ERROR.match(line):
+                seen.add("build error")
+            if count < LOG_HEAD:
+                log.write(line)
+            else:
+                if len(tail) == tail.maxlen:
+                    skipped += 1
+                tail.append(line)
+        if skipped:
+            log.write(f"... {skipped} lines left out ...\n")
+        log.writelines(tail)
+    returncode = process.wait()
+    timed_out = not timer.is_alive()
+    timer.cancel()
+    return (None if timed_out else returncode), seen
+
+
+RUN_FAILURE = re.compile(r"(ERROR|FATAL): \S+:\d+")
+BUILD_ERROR = re.compile(r"\S+:\d+: error:")
 PROOF_TOP = re.compile(r"^equivalent at (\w+):")
 
 
