@@ -284,6 +284,10 @@ cycle at its end. In every cycle it checks:
   of that bank. The reset value of the round-robin pointer is not
   specified, so until the first take after a reset any bank that the
   rules allow is accepted;
+* every write puts its side field into row ``n[11:4]`` of the side macro
+  of bank ``n[3:0]`` as a 32-bit word whose bits 31:19 are zero, and
+  writes no other side macro. No read returns bits 31:19, so the test
+  reads the macros' write pins;
 * every port read returns exactly 2 cycles after its request, on its
   slot, with the written data, side field and tag, and frees its cell
   with the tag's queue, and nothing else returns on ``tb_rd0`` or

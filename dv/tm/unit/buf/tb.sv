@@ -125,6 +125,20 @@ module tb;
   wire [11:0] probe_free_cell1 = dut.u_pal_tm_buf_chk.free_cell1;
   wire [11:0] probe_free_cell2 = dut.u_pal_tm_buf_chk.free_cell2;
 
+  // Write pins of each bank's side macro. The side field fills bits 18:0 of
+  // the 32-bit row and no read returns bits 31:19, so only these pins show
+  // that the rest of the row is written as zero.
+  wire [BANKS-1:0] side_macro_write;
+  wire [BANKS*8-1:0] side_macro_addr;
+  wire [BANKS*32-1:0] side_macro_row;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_side_macro
+    assign side_macro_write[b] = dut.g_bank[b].u_side.g_narrow.u_macro.ce_in
+        && dut.g_bank[b].u_side.g_narrow.u_macro.we_in;
+    assign side_macro_addr[b*8+:8] = dut.g_bank[b].u_side.g_narrow.u_macro.addr_in;
+    assign side_macro_row[b*32+:32] = dut.g_bank[b].u_side.g_narrow.u_macro.wd_in;
+  end
+
   function automatic int bank_of(int cell_num);
     return cell_num % BANKS;
   endfunction
@@ -228,6 +242,7 @@ module tb;
   int max_run_bounded;
   int max_run_any;
   int writes_done;
+  int side_rows_checked;
   int reads_done;
   int walker_frees;
   int chains_handed;
@@ -580,6 +595,7 @@ module tb;
       check(!free_map[cell_num], $sformatf("write to free cell %03h", cell_num));
       contents[cell_num] = ti_wr_data_s3;
       side_of[cell_num] = ti_wr_side_s3;
+      side_row_written(cell_num);
       if (ti_wr_release_s3) reserved[bank_of(cell_num)]--;
       writes_done++;
     end
@@ -624,6 +640,22 @@ module tb;
 
     named_valid = ti_wr_bank_valid_s2;
     named_bank = ti_wr_bank_s2;
+  endtask
+
+  // The side field goes to its cell's row of its bank's side macro, bits
+  // 31:19 zero, and no other side macro is written
+  task automatic side_row_written(int cell_num);
+    int b;
+    b = bank_of(cell_num);
+    check_kind(side_macro_write == BANKS'(1) << b, "side macro write",
+               $sformatf("side macros written %04h for a write to bank %0d", side_macro_write, b));
+    check_kind(side_macro_addr[b*8+:8] == 8'(cell_num / BANKS), "side macro row",
+               $sformatf("side macro of bank %0d written at row %0d for cell %03h", b,
+                         side_macro_addr[b*8+:8], cell_num));
+    check_kind(side_macro_row[b*32+:32] === {13'd0, ti_wr_side_s3}, "side macro word",
+               $sformatf("side macro row of cell %03h written as %08h, side field %05h", cell_num,
+                         side_macro_row[b*32+:32], ti_wr_side_s3));
+    side_rows_checked++;
   endtask
 
   task automatic free_cell(int cell_num);
@@ -1122,6 +1154,8 @@ module tb;
 
     $display("buf: %0d writes, %0d reads, %0d cut chains, %0d walker frees, %0d urgent cycles",
              writes_done, reads_done, chains_handed, walker_frees, urgent_cycles);
+    $display("buf: %0d side macro rows checked against the written side field", side_rows_checked);
+    check(side_rows_checked == writes_done && writes_done > 0, "side macro rows not checked on every write");
     $display("buf: longest write run %0d while another bank below the cap had a free cell (bound %0d)",
              max_run_bounded, WRITE_RUN);
     foreach (failures_of[kind]) $display("buf: %0d failures of: %s", failures_of[kind], kind);
