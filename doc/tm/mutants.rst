@@ -67,16 +67,19 @@ rows run against top-level tests.
 
    * - Row
      - Result
-   * - 1 to 13, 15 to 27
+   * - 1 to 27
      - Killed by their unit tests. Row 1 (the write bank named for a beat
        that did not ask admission) survived the ingress test at first, and
        the test now checks that the write bank is named only for a beat
-       that asked. Rows 28 and 29 survived ``tmtop-smoke`` at first: row
-       28 (the OVERSIZE interrupt set by another cut cause) is caught by
-       ``tmtop-abort``, which its row now names, and ``tmtop-smoke`` now
-       writes every per-class and per-port setting apart and reads them
-       back, which catches row 29.
-   * - 14
-     - Survives and is waived. The fault writes the pad bits above the
-       side field in the side macro's row as ones, and those bits are never
-       read, so no output can change.
+       that asked. Row 14 (the bits above the side field in the side
+       macro's row written as ones) survived at first and was waived,
+       because no read returns those bits. The buffer test now checks the
+       side macros' write pins against the side field's row layout in the
+       architecture document, where bits 31:19 are written as zero, and
+       that check catches it.
+   * - 28 to 30
+     - Killed by top-level tests. Rows 28 and 29 survived ``tmtop-smoke``
+       at first: row 28 (the OVERSIZE interrupt set by another cut cause)
+       is caught by ``tmtop-abort``, which its row now names, and
+       ``tmtop-smoke`` now writes every per-class and per-port setting
+       apart and reads them back, which catches row 29.
