@@ -83,3 +83,12 @@ as follows.
        34 were drawn in their place from the admission unit's data lines,
        which keeps 15 control and 15 data rows. Both are killed by
        ``unit-adm``.
+   * - 36, 37, 38
+     - Rows 24, 29 and 30 came back under these numbers with their
+       original faults, each on the line that now does the same job. Row
+       36 clips the staged gap of a class above its new minimum. Row 37
+       takes the one cell of a die credit from the free pool, and since the
+       rework the same line also charges a lossless one-cell grant above the
+       minimum. Row 38 adds the one cell of a single-cell charge to a
+       class's usage, now for every class rather than the lossless ones
+       alone. All three are killed by ``unit-adm``.
