@@ -14,6 +14,7 @@ package pal_tests_pkg;
   `include "pal_tests_regs.svh"
   `include "pal_tests_model.svh"
   `include "pal_tests_one_class.svh"
+  `include "pal_tests_admission.svh"
 
   // Test by name, null when there is none
   function automatic pal_test_base pal_make_test(string name, pal_env env);
@@ -57,6 +58,7 @@ package pal_tests_pkg;
     pal_test_coal_due coal_due;
     pal_test_fall_fields fall_fields;
     pal_test_reinit_at_init reinit_at_init;
+    pal_test_admission_edges admission_edges;
     case (name)
       "smoke": begin
         smoke = new(name, env);
@@ -225,6 +227,10 @@ package pal_tests_pkg;
       "reinit_at_init": begin
         reinit_at_init = new(name, env);
         return reinit_at_init;
+      end
+      "admission_edges": begin
+        admission_edges = new(name, env);
+        return admission_edges;
       end
       default: return null;
     endcase
