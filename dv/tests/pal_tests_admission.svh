@@ -33,6 +33,7 @@ class pal_adm_ledger;
   localparam int POOL = PAL_TX_CELLS;
   localparam int NEAR = 8;
   localparam int JUDGE = 8;
+  localparam int REPORTED = 20;
 
   pal_env env;
   virtual pal_die_if vif;
@@ -350,7 +351,7 @@ class pal_adm_ledger;
           if (be_open[b] && be_granted[b] && cycle - be_first[b] <= JUDGE) u[b] -= reserve[b];
         if (!credit_ok(u, c, held)) begin
           refused++;
-          env.fail($sformatf(
+          if (refused <= REPORTED) env.fail($sformatf(
                    "A granted a class %0d credit that the admission rule refuses (%0d outstanding, CREDIT_CAP %0d, ALPHA %0d): %s",
                    c, held, cfg.cap[c], cfg.alpha[c], describe()), "admission");
         end
@@ -818,12 +819,71 @@ class pal_test_admission_edges extends pal_test_base;
     end
     if (ledger.grants_beside_frees == 0)
       fail("no credit was granted beside frees of two classes", "testbench");
+    probe_pool("after the frees");
+  endtask
+
+  // Measure the free pool as the bridge sees it: class 3, empty, with MIN 0
+  // and ALPHA 7, takes every free cell up to 16 and most of a larger pool.
+  // Its reserve moves to a spare class first, so that the pool stays as it
+  // was for the classes that wait.
+  task probe_pool(string label);
+    int want;
+    int moved;
+    moved = ledger.cfg.minimum[3];
+    set_reg(PAL_REG_MIN, spares[0], ledger.cfg.minimum[spares[0]] + moved);
+    set_reg(PAL_REG_MIN, 3, 0);
+    set_reg(PAL_REG_ALPHA, 3, 7);
+    set_reg(PAL_REG_CREDIT_CAP, 3, CAP_OPEN);
+    want = ledger.predict(3);
+    settle($sformatf("%s, pool probe", label));
+    expect_credits(3, want, $sformatf("%s, free pool taken by the probe class", label));
+    set_reg(PAL_REG_CREDIT_CAP, 3, 0);
+    spend(3);
+    set_reg(PAL_REG_ALPHA, 3, 3);
+    set_reg(PAL_REG_MIN, 3, moved);
+    set_reg(PAL_REG_MIN, spares[0], ledger.cfg.minimum[spares[0]] - moved);
+    settle($sformatf("%s, probe class empty", label));
+  endtask
+
+  // MIN of a class rewritten above and below its usage while its cells are
+  // freed, so that frees meet MIN changes, with classes 4 and 5 waiting
+  task min_writes_during_frees();
+    int writes;
+    int value;
+    progress("class 2 fills A's store again while B holds it");
+    hold_at_b(8'h04);
+    set_reg(PAL_REG_CREDIT_CAP, 2, PAL_RST_CREDIT_CAP);
+    env.drv[0].allow_packets(2, -1);
+    load_class(0, 2, 100, 1);
+    settle("class 2 at its threshold");
+    load_class(0, 2, 0, 1);
+    set_reg(PAL_REG_CREDIT_CAP, 2, 0);
+    spend(2);
+    settle("class 2 holds cells only");
+    progress($sformatf("B releases class 2, MIN of class 2 rewritten while its %0d cells are freed",
+                       ledger.usage_of(2)));
+    hold_at_b(0);
+    writes = 0;
+    while (ledger.usage_of(2) > 0 && writes < 400) begin
+      value = (writes % 2 == 0) ? ledger.usage_of(2) + 6 : ledger.usage_of(2) - 6;
+      if (value < 0) value = 0;
+      set_reg(PAL_REG_MIN, 2, value);
+      writes++;
+    end
+    progress($sformatf("%0d writes of MIN[2] during the frees", writes));
+    set_reg(PAL_REG_MIN, 2, 100);
+    settle("class 2 freed under MIN writes");
+    expectations++;
+    if (ledger.usage_of(2) != 0)
+      fail($sformatf("class 2 still holds %0d cells", ledger.usage_of(2)), "testbench");
+    probe_pool("after the MIN writes");
   endtask
 
   // Best-effort classes up to the point where they are dropped, and back
   task best_effort_edges();
     int drops;
     int mark;
+    int crossing[3] = '{11, 12, 12};
     progress("best-effort classes 6 (MIN 0, ALPHA 3) and 7 (MIN 40, ALPHA 7) held by B");
     set_reg(PAL_REG_CREDIT_CAP, 4, 0);
     set_reg(PAL_REG_CREDIT_CAP, 5, 0);
@@ -860,6 +920,24 @@ class pal_test_admission_edges extends pal_test_base;
       settle($sformatf("class 6 packet after the frees %0d", k));
     end
     if (ledger.want_drop != drops) fail("class 6 dropped after its cells were freed", "admission");
+
+    // Class 7 below a fresh MIN with a reservation that crosses it: its
+    // usage above MIN is zero, so the committed total alone decides
+    progress("class 7 below a new MIN of 20, a reservation of 32 crossing it, 11 and 12 free cells");
+    set_reg(PAL_REG_ALPHA, 7, 0);
+    set_reg(PAL_REG_MIN, 7, 20);
+    foreach (crossing[k]) begin
+      drops = ledger.want_drop;
+      dial_free(crossing[k]);
+      send_packets(7, 1, 4);
+      settle($sformatf("class 7 below MIN, %0d free cells", crossing[k]));
+      expectations++;
+      if (ledger.want_drop - drops != (crossing[k] < 12))
+        fail($sformatf("class 7 below MIN with %0d free cells: %s expected", crossing[k],
+                       (crossing[k] < 12) ? "a drop" : "a grant"), "testbench");
+    end
+    set_reg(PAL_REG_ALPHA, 7, 7);
+    set_reg(PAL_REG_MIN, 7, 40);
 
     progress("BE_MAX 8, class 7 packets of up to 12 cells");
     set_reg(PAL_REG_BE_MAX, 0, 8);
@@ -996,6 +1074,7 @@ class pal_test_admission_edges extends pal_test_base;
     alpha_one_class();
     alpha_several_classes();
     frees_with_grants();
+    min_writes_during_frees();
     best_effort_edges();
     uncredited_edges();
     wrap_up();
@@ -1003,5 +1082,8 @@ class pal_test_admission_edges extends pal_test_base;
              "%0d checks at rest, %0d exact expectations, %0d credits checked against the rule, %0d refused, %0d cells freed, %0d best-effort packets dropped, %0d cut",
              cases, expectations, ledger.grants, ledger.refused, ledger.frees, ledger.want_drop,
              ledger.want_oversize));
+    if (ledger.refused > pal_adm_ledger::REPORTED)
+      fail($sformatf("%0d credits the rule refuses, the first %0d of them reported",
+                     ledger.refused, pal_adm_ledger::REPORTED), "admission");
   endtask
 endclass
