@@ -663,6 +663,31 @@ Tests
        cycles of it. The offsets must include a write that takes effect
        before B uses the INIT and one after, and the test names the
        offset at which the two meet.
+   * - ``admission_edges``
+     - A alone, with CREDIT_LIMIT 8 for class 5 and 16 for classes 6 and 7,
+       and B's XOFF holding classes so that their cells stay in A's store.
+       Class 0 up to a MIN of 70 and of 1,500 with the MIN of the other
+       classes filling the pool, then one free cell, then MIN written
+       3,000. Class 1 at its threshold for ALPHA 0 to 7 in a room of
+       1,530 cells, with one free cell more and one fewer at each. Classes
+       2, 3 and 4 at once with ALPHA 1, 4 and 6. Classes 2 and 3 above a
+       MIN of 100, then freed through it while classes 4 (ALPHA 7) and 5
+       (ALPHA 0) wait for credits. MIN of class 2 written 6 cells above
+       and below its usage while its cells are freed. Best-effort packets
+       one at a time until classes 6 and 7 are dropped, and after their
+       cells are freed, class 7 below a MIN of 20 with 11 and 12 free
+       cells, and BE_MAX 8. Class 5 beats without credit below its MIN,
+       at its MIN with no free cell and one, and past its alpha threshold.
+       Then the reset values under mixed load.
+     - A ledger of each class's usage, kept from A's die ports and the acks
+       the model sees arrive at A, and the admission rule of the interface
+       specification. Every die credit must pass the rule, and at rest no
+       class may be owed one. Credits held at each boundary equal the
+       expected figure (MIN, MIN + 1, the alpha threshold, the sum of
+       usage at 2,048, the free pool taken by a probe class with MIN 0 and
+       ALPHA 7). CREDIT_ERR, BE_DROP and OVERSIZE at every rest, the beats
+       without credit that wait, IRQ_STATUS.CREDIT_ERR, and the
+       best-effort packets B delivers against those the rule admits.
 
 Egress cases of the receive buffer unit test
 --------------------------------------------
@@ -954,7 +979,19 @@ or are not made:
   those flits started, which the flush drops too.
 * Counters are compared with the model in ``smoke``, ``goodput``,
   ``errors``, ``credit_beyond_alloc``, ``oversize``, ``credit_err``,
-  ``lost_cells`` (HDR_ERR only) and ``random_init``.
+  ``lost_cells`` (HDR_ERR only), ``random_init`` and ``admission_edges``.
+* The admission ledger of ``admission_edges`` applies a free when the model
+  sees its ack arrive, before the bridge does, and counts a beat without
+  credit only once CREDIT_ERR shows it admitted. A die credit therefore
+  passes when the rule grants it on a pool that is at least as large as
+  the bridge's. It also passes under any setting that a register write
+  replaced in the 6 cycles before, and without the reservation of a
+  best-effort packet whose first beat arrived in the 8 cycles before,
+  because the bridge takes both later. Only the checks at rest are exact.
+  Best-effort grants and beats without credit are predicted exactly only
+  because the test offers them one at a time at rest, with every other
+  class capped. The rule that a class takes no grant in the two cycles of
+  its MIN change is not checked at the top level.
 * ``a_read_held`` and the other bound checkers report through the
   simulator's error count, not the testbench's, so a test that trips one
   still prints its PASS line but exits with an error and counts as failed
