@@ -66,9 +66,22 @@ as follows.
        for timing the proof passed in about 13 minutes.
    * - 20
      - Waived. It changes the cell number offered while no bank can take a
-       write. The store's contract leaves ``wr_cell`` undefined while
-       ``wr_ready`` is low, and both users read it only with ``wr_ready``
-       high, so no test can see it. This is the only waiver.
+       write (bank 7 of the transmit store or bank 3 of the receive store
+       in place of bank 0). The store's contract leaves ``wr_cell``
+       undefined while ``wr_ready`` is low. Inside the store the changed
+       bank reaches only the registered write bank, whose decode is gated
+       by a write that is then off, so no pin of the store's macros
+       changes. The receive buffer registers ``wr_cell`` only on a write.
+       The admission unit registers it in every cycle, and its cell queue
+       drives it onto the write-data pins of the link table in the next
+       cycle, with the write enable low. The ingress meets this case
+       whenever no bank other than the one being read has a free cell. No
+       behaviour changes, so no test can see it, but the equivalence proof
+       compares macro pins and cannot pass at ``pal_adm`` or at
+       ``pal_bridge``. Both proofs were tried with the runner and ended
+       undecided when the checker's time budget ran out, after about 19
+       minutes for ``pal_adm`` and 24 minutes for ``pal_bridge`` on two
+       threads. This is the only waiver.
    * - 29
      - Its line was removed when the best-effort accounting was
        restructured for timing, so the row left the table. Row 32 was
