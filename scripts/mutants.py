@@ -15,6 +15,8 @@ import threading
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from sim_log import BUILD_ERROR, RUN_FAILURE, RUN_FAILURE_SCOPE  # noqa: E402
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
 # Each block: its table, its RTL folder, include folders, the test that runs
@@ -229,6 +231,17 @@ def includers(folder, name):
     return sorted(found)
 
 
+def child_env():
+    """Return the environment of a child make.
+
+    The options and command-line variables of the make that called the
+    runner would reach the child through MAKEFLAGS and change its test or
+    proof (SEEDS=1, for example), so they are left out.
+    """
+    return {name: value for name, value in os.environ.items()
+            if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
+
+
 def run_one(block, row):
     """Apply one mutant to a copy of the tree and run its test there."""
     work = os.path.join(ROOT, "build", "mutants", block["rtl"].replace("/", "-") + "-m" + row["id"])
@@ -273,10 +286,10 @@ def run_one(block, row):
         return row, prove(block, row, work, path)
     # Only a failure at run time kills: a check, an assertion or the
     # testbench's own cycle watchdog
-    if "run failure" in seen:
-        return row, "killed"
     if "build error" in seen:
         return row, "does not build"
+    if "run failure" in seen:
+        return row, "killed"
     return row, "no verdict"
 
 
@@ -295,16 +308,18 @@ def run_test(work, test):
     seen = set()
     tail = collections.deque(maxlen=LOG_TAIL)
     skipped = 0
+    failing = False
     process = subprocess.Popen(["make", "-C", work, test], stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
-                               start_new_session=True)
+                               start_new_session=True, env=child_env())
     timer = threading.Timer(TEST_TIMEOUT, os.killpg, (process.pid, signal.SIGKILL))
     timer.start()
     with open(os.path.join(work, "mutant.log"), "w") as log:
         for count, line in enumerate(process.stdout):
-            if RUN_FAILURE.match(line):
+            if failing and RUN_FAILURE_SCOPE.match(line):
                 seen.add("run failure")
-            elif BUILD_ERROR.match(line):
+            failing = bool(RUN_FAILURE.match(line))
+            if not failing and BUILD_ERROR.match(line):
                 seen.add("build error")
             if count < LOG_HEAD:
                 log.write(line)
@@ -321,8 +336,6 @@ def run_test(work, test):
     return (None if timed_out else returncode), seen
 
 
-RUN_FAILURE = re.compile(r"(ERROR|FATAL): \S+:\d+")
-BUILD_ERROR = re.compile(r"\S+:\d+: error:")
 PROOF_TOP = re.compile(r"^equivalent at (\w+):")
 
 
@@ -346,7 +359,7 @@ def prove(block, row, work, path):
         ["make", "-C", ROOT, "--no-print-directory", "mutant-proof", f"MUTANT_TOP={top}",
          f"MUTANT_LIST={block['files']}", f"MUTANT_COPY={work}", f"MUTANT_OUT={out}",
          f"MUTANT_BLOCK={block['name']}"],
-        capture_output=True, text=True)
+        capture_output=True, text=True, env=child_env())
     log = result.stdout + result.stderr
     with open(os.path.join(work, "proof.log"), "w") as handle:
         handle.write(log)
