@@ -233,6 +233,12 @@ MUTANT_LIST ?= $(FILES)
 MUTANT_RESETS ?= rst_n
 MUTANT_LIBS = $(SYN_LIBS) $(if $(filter tm,$(MUTANT_BLOCK)),$(TM_SIDE_LIB))
 
+# Tests listed as known issues, whose failures scripts/mutants.py never
+# counts as kills
+.PHONY: known-fail
+known-fail:
+	@echo $(KNOWN_FAIL)
+
 .PHONY: mutant-proof
 mutant-proof:
 	@test -n "$(MUTANT_TOP)" -a -d "$(MUTANT_COPY)" -a -n "$(MUTANT_OUT)" \

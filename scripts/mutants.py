@@ -13,6 +13,7 @@ import subprocess
 import sys
 import threading
 from concurrent.futures import ThreadPoolExecutor
+from functools import lru_cache
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "tools"))
@@ -231,6 +232,10 @@ def includers(folder, name):
     return sorted(found)
 
 
+# Make targets that run one testbench in the simulator
+SIM_TEST = re.compile(r"^(unit|top|flunit|fltop|tmunit|tmtop)-\w+$")
+
+
 def child_env():
     """Return the environment of a child make.
 
@@ -242,8 +247,59 @@ def child_env():
             if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
 
 
+@lru_cache(maxsize=None)
+def known_issues():
+    """List the tests that the Makefile lists as known issues."""
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", ROOT, "known-fail"],
+                            capture_output=True, text=True, env=child_env())
+    if result.returncode != 0:
+        raise RuntimeError("mutants: the known issues could not be read from the Makefile")
+    return frozenset(result.stdout.split())
+
+
+@lru_cache(maxsize=None)
+def list_files(root, listing):
+    """List the Verilog files that a file list names, following its -f lines."""
+    files = []
+    with open(os.path.join(root, listing)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith("-f "):
+                files.extend(list_files(root, line[3:].strip()))
+            else:
+                files.append(os.path.normpath(line))
+    return tuple(files)
+
+
+def in_block(block, path):
+    """Whether a file is RTL of the block: in its file list, or an include file."""
+    path = os.path.normpath(path)
+    if path.endswith(".vh"):
+        return any(path.startswith(folder + "/") for folder in block["include"] + [block["rtl"]])
+    return path in list_files(ROOT, block["files"])
+
+
+def check_row(block, row):
+    """Return the verdict of a row that cannot be run, or None."""
+    if "".join(row["new"].split()) == "".join(row["old"].split()):
+        return "unchanged"
+    if not in_block(block, row["file"]):
+        return "not in the block"
+    if not SIM_TEST.match(row["test"]):
+        return "not a test"
+    # A known issue fails on the RTL itself, so its failure kills nothing
+    if row["test"] in known_issues():
+        return "known issue"
+    return None
+
+
 def run_one(block, row):
     """Apply one mutant to a copy of the tree and run its test there."""
+    refused = check_row(block, row)
+    if refused:
+        return row, refused
     work = os.path.join(ROOT, "build", "mutants", block["rtl"].replace("/", "-") + "-m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
