@@ -20,12 +20,14 @@ sys.path.insert(0, os.path.join(ROOT, "tools"))
 from sim_log import BUILD_ERROR, RUN_FAILURE, RUN_FAILURE_SCOPE  # noqa: E402
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
-# Each block: its table, its RTL folder, include folders, the test that runs
-# against each unit, and files whose own testbench differs from their unit's
+# Each block: its table, file list and top, its RTL folder, include folders,
+# the test that runs against each unit, and files whose own testbench
+# differs from their unit's
 BLOCKS = {
     "bridge": {
         "table": "dv/mutants.tsv",
         "files": "rtl/pal_bridge.f",
+        "top": "pal_bridge",
         "rtl": "rtl",
         "include": ["rtl/include", "rtl/common"],
         "units": {
@@ -45,6 +47,7 @@ BLOCKS = {
     "flink": {
         "table": "dv/flink/mutants.tsv",
         "files": "rtl/pal_flink.f",
+        "top": "pal_flink",
         "rtl": "rtl/flink",
         "include": ["rtl/flink/include", "rtl/common"],
         "units": {
@@ -60,6 +63,7 @@ BLOCKS = {
     "tm": {
         "table": "dv/tm/mutants.tsv",
         "files": "rtl/pal_tm.f",
+        "top": "pal_tm",
         "rtl": "rtl/tm",
         "include": ["rtl/tm/include", "rtl/common"],
         "units": {
@@ -411,16 +415,45 @@ def prove(block, row, work, path):
             return "proof failed"
         top = found.group(1)
     out = os.path.join(work, "proof")
+    proof_log = os.path.join(work, "proof.log")
+    # A proof reads the top with its default parameters, so it says nothing
+    # of an instance that sets them, nor of a module that the block never uses
+    if top != block["top"]:
+        sources = [os.path.join(ROOT, name) for name in list_files(ROOT, block["files"])]
+        plain, with_parameters = instances(top, sources)
+        refusal = None
+        if with_parameters:
+            refusal = f"{top} is instantiated with its parameters set; name a wider top"
+        elif not plain:
+            refusal = f"{top} is not instantiated in {block['files']}"
+        if refusal:
+            with open(proof_log, "w") as handle:
+                handle.write(f"mutant proof: {refusal}\n")
+            return "proof failed"
     result = subprocess.run(
         ["make", "-C", ROOT, "--no-print-directory", "mutant-proof", f"MUTANT_TOP={top}",
          f"MUTANT_LIST={block['files']}", f"MUTANT_COPY={work}", f"MUTANT_OUT={out}",
          f"MUTANT_BLOCK={block['name']}"],
         capture_output=True, text=True, env=child_env())
     log = result.stdout + result.stderr
-    with open(os.path.join(work, "proof.log"), "w") as handle:
+    with open(proof_log, "w") as handle:
         handle.write(log)
     proved = result.returncode == 0 and f"mutant proof: {top} equivalent" in log
     return "proved" if proved else "proof failed"
+
+
+def instances(module, sources):
+    """Count the instances of module in the sources: those that keep its
+    default parameters, and those that set them (a defparam counts here)."""
+    plain = re.compile(r"^\s*" + re.escape(module) + r"\s+\w+\s*(\[[^\]]*\]\s*)?\(", re.M)
+    with_parameters = re.compile(r"^\s*" + re.escape(module) + r"\s*#", re.M)
+    counts = [0, 0]
+    for source in sources:
+        with open(source) as handle:
+            text = re.sub(r"//.*", "", handle.read())
+        counts[0] += len(plain.findall(text))
+        counts[1] += len(with_parameters.findall(text)) + len(re.findall(r"\bdefparam\b", text))
+    return counts
 
 
 def verdict_line(row, verdict):
