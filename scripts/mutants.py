@@ -469,9 +469,10 @@ def verdict_line(row, verdict):
     return line, shown
 
 
-def summarize(rows, verdicts, name):
+def summarize(block, rows, verdicts):
     """Print one line a row and the counts; pass only if every row is
-    killed, proved or waived, with at most MAX_WAIVED waived."""
+    killed, proved or waived, and the whole table waives at most MAX_WAIVED."""
+    name = block["name"]
     counts = {}
     for row, verdict in zip(rows, verdicts):
         line, shown = verdict_line(row, verdict)
@@ -484,14 +485,24 @@ def summarize(rows, verdicts, name):
     others = "".join(f", {n} {name}" for name, n in sorted(counts.items()))
     print(f"mutants: {name}, {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
           f"{waived} waived{others}")
-    if waived > MAX_WAIVED:
-        print(f"mutants: {name}, {waived} rows waived, more than the {MAX_WAIVED} allowed")
-        failed += waived - MAX_WAIVED
+    # Count the waivers of the whole table, so that a run of some units or
+    # rows cannot pass a table that waives too many
+    table_waived = sum(row["note"].startswith("waived") for row in table_rows(block))
+    over = table_waived > MAX_WAIVED
+    if over:
+        print(f"mutants: {name}, the table waives {table_waived} rows, more than the "
+              f"{MAX_WAIVED} allowed, so no waiver counts")
+        failed += waived
     print(f"{len(rows) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or over else 0
 
 
 MAX_WAIVED = 2
+
+# Every verdict that run_one gives
+VERDICTS = {"killed", "proved", "survived", "proof failed", "timed out", "does not build",
+            "no verdict", "line gone", "unchanged", "not in the block", "not a test",
+            "known issue"}
 
 
 def table_rows(block, units=None, ids=None):
@@ -506,7 +517,7 @@ def run(block, units, jobs, ids=()):
         return 1
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         verdicts = [verdict for _, verdict in pool.map(lambda row: run_one(block, row), rows)]
-    return summarize(rows, verdicts, block["name"])
+    return summarize(block, rows, verdicts)
 
 
 def run_single(block, ident, result):
@@ -515,6 +526,8 @@ def run_single(block, ident, result):
     if len(rows) != 1:
         print(f"mutant {ident}: not exactly one row in {block['table']}")
         return 1
+    if os.path.exists(result):
+        os.remove(result)
     row, verdict = run_one(block, rows[0])
     with open(result, "w") as handle:
         handle.write(verdict + "\n")
@@ -533,10 +546,16 @@ def report(block, name, results, units=None):
         path = os.path.join(results, f"{name}-{row['id']}.result")
         try:
             with open(path) as handle:
-                verdicts.append(handle.read().strip() or "no verdict")
+                verdict = handle.read().strip() or "no verdict"
         except OSError:
-            verdicts.append("no verdict")
-    return summarize(rows, verdicts, block["name"])
+            verdict = "no verdict"
+        proved = verdict == "proved" and row["note"].startswith("equivalent")
+        if verdict not in VERDICTS or verdict == "proved" and not proved:
+            print(f"mutant {row['id']}: {path} says '{verdict}', "
+                  f"which the runner does not give this row")
+            verdict = "unknown verdict"
+        verdicts.append(verdict)
+    return summarize(block, rows, verdicts)
 
 
 def main():
