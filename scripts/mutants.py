@@ -13,16 +13,21 @@ import subprocess
 import sys
 import threading
 from concurrent.futures import ThreadPoolExecutor
+from functools import lru_cache
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "tools"))
+from sim_log import BUILD_ERROR, RUN_FAILURE, RUN_FAILURE_SCOPE  # noqa: E402
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "note"]
 
-# Each block: its table, its RTL folder, include folders, the test that runs
-# against each unit, and files whose own testbench differs from their unit's
+# Each block: its table, file list and top, its RTL folder, include folders,
+# the test that runs against each unit, and files whose own testbench
+# differs from their unit's
 BLOCKS = {
     "bridge": {
         "table": "dv/mutants.tsv",
         "files": "rtl/pal_bridge.f",
+        "top": "pal_bridge",
         "rtl": "rtl",
         "include": ["rtl/include", "rtl/common"],
         "units": {
@@ -42,6 +47,7 @@ BLOCKS = {
     "flink": {
         "table": "dv/flink/mutants.tsv",
         "files": "rtl/pal_flink.f",
+        "top": "pal_flink",
         "rtl": "rtl/flink",
         "include": ["rtl/flink/include", "rtl/common"],
         "units": {
@@ -57,6 +63,7 @@ BLOCKS = {
     "tm": {
         "table": "dv/tm/mutants.tsv",
         "files": "rtl/pal_tm.f",
+        "top": "pal_tm",
         "rtl": "rtl/tm",
         "include": ["rtl/tm/include", "rtl/common"],
         "units": {
@@ -229,8 +236,74 @@ def includers(folder, name):
     return sorted(found)
 
 
+# Make targets that run one testbench in the simulator
+SIM_TEST = re.compile(r"^(unit|top|flunit|fltop|tmunit|tmtop)-\w+$")
+
+
+def child_env():
+    """Return the environment of a child make.
+
+    The options and command-line variables of the make that called the
+    runner would reach the child through MAKEFLAGS and change its test or
+    proof (SEEDS=1, for example), so they are left out.
+    """
+    return {name: value for name, value in os.environ.items()
+            if name not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
+
+
+@lru_cache(maxsize=None)
+def known_issues():
+    """List the tests that the Makefile lists as known issues."""
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", ROOT, "known-fail"],
+                            capture_output=True, text=True, env=child_env())
+    if result.returncode != 0:
+        raise RuntimeError("mutants: the known issues could not be read from the Makefile")
+    return frozenset(result.stdout.split())
+
+
+@lru_cache(maxsize=None)
+def list_files(root, listing):
+    """List the Verilog files that a file list names, following its -f lines."""
+    files = []
+    with open(os.path.join(root, listing)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith("-f "):
+                files.extend(list_files(root, line[3:].strip()))
+            else:
+                files.append(os.path.normpath(line))
+    return tuple(files)
+
+
+def in_block(block, path):
+    """Whether a file is RTL of the block: in its file list, or an include file."""
+    path = os.path.normpath(path)
+    if path.endswith(".vh"):
+        return any(path.startswith(folder + "/") for folder in block["include"] + [block["rtl"]])
+    return path in list_files(ROOT, block["files"])
+
+
+def check_row(block, row):
+    """Return the verdict of a row that cannot be run, or None."""
+    if "".join(row["new"].split()) == "".join(row["old"].split()):
+        return "unchanged"
+    if not in_block(block, row["file"]):
+        return "not in the block"
+    if not SIM_TEST.match(row["test"]):
+        return "not a test"
+    # A known issue fails on the RTL itself, so its failure kills nothing
+    if row["test"] in known_issues():
+        return "known issue"
+    return None
+
+
 def run_one(block, row):
     """Apply one mutant to a copy of the tree and run its test there."""
+    refused = check_row(block, row)
+    if refused:
+        return row, refused
     work = os.path.join(ROOT, "build", "mutants", block["rtl"].replace("/", "-") + "-m" + row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -273,10 +346,10 @@ def run_one(block, row):
         return row, prove(block, row, work, path)
     # Only a failure at run time kills: a check, an assertion or the
     # testbench's own cycle watchdog
-    if "run failure" in seen:
-        return row, "killed"
     if "build error" in seen:
         return row, "does not build"
+    if "run failure" in seen:
+        return row, "killed"
     return row, "no verdict"
 
 
@@ -295,16 +368,18 @@ def run_test(work, test):
     seen = set()
     tail = collections.deque(maxlen=LOG_TAIL)
     skipped = 0
+    failing = False
     process = subprocess.Popen(["make", "-C", work, test], stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
-                               start_new_session=True)
+                               start_new_session=True, env=child_env())
     timer = threading.Timer(TEST_TIMEOUT, os.killpg, (process.pid, signal.SIGKILL))
     timer.start()
     with open(os.path.join(work, "mutant.log"), "w") as log:
         for count, line in enumerate(process.stdout):
-            if RUN_FAILURE.match(line):
+            if failing and RUN_FAILURE_SCOPE.match(line):
                 seen.add("run failure")
-            elif BUILD_ERROR.match(line):
+            failing = bool(RUN_FAILURE.match(line))
+            if not failing and BUILD_ERROR.match(line):
                 seen.add("build error")
             if count < LOG_HEAD:
                 log.write(line)
@@ -321,8 +396,6 @@ def run_test(work, test):
     return (None if timed_out else returncode), seen
 
 
-RUN_FAILURE = re.compile(r"(ERROR|FATAL): \S+:\d+")
-BUILD_ERROR = re.compile(r"\S+:\d+: error:")
 PROOF_TOP = re.compile(r"^equivalent at (\w+):")
 
 
@@ -342,16 +415,45 @@ def prove(block, row, work, path):
             return "proof failed"
         top = found.group(1)
     out = os.path.join(work, "proof")
+    proof_log = os.path.join(work, "proof.log")
+    # A proof reads the top with its default parameters, so it says nothing
+    # of an instance that sets them, nor of a module that the block never uses
+    if top != block["top"]:
+        sources = [os.path.join(ROOT, name) for name in list_files(ROOT, block["files"])]
+        plain, with_parameters = instances(top, sources)
+        refusal = None
+        if with_parameters:
+            refusal = f"{top} is instantiated with its parameters set; name a wider top"
+        elif not plain:
+            refusal = f"{top} is not instantiated in {block['files']}"
+        if refusal:
+            with open(proof_log, "w") as handle:
+                handle.write(f"mutant proof: {refusal}\n")
+            return "proof failed"
     result = subprocess.run(
         ["make", "-C", ROOT, "--no-print-directory", "mutant-proof", f"MUTANT_TOP={top}",
          f"MUTANT_LIST={block['files']}", f"MUTANT_COPY={work}", f"MUTANT_OUT={out}",
          f"MUTANT_BLOCK={block['name']}"],
-        capture_output=True, text=True)
+        capture_output=True, text=True, env=child_env())
     log = result.stdout + result.stderr
-    with open(os.path.join(work, "proof.log"), "w") as handle:
+    with open(proof_log, "w") as handle:
         handle.write(log)
     proved = result.returncode == 0 and f"mutant proof: {top} equivalent" in log
     return "proved" if proved else "proof failed"
+
+
+def instances(module, sources):
+    """Count the instances of module in the sources: those that keep its
+    default parameters, and those that set them (a defparam counts here)."""
+    plain = re.compile(r"^\s*" + re.escape(module) + r"\s+\w+\s*(\[[^\]]*\]\s*)?\(", re.M)
+    with_parameters = re.compile(r"^\s*" + re.escape(module) + r"\s*#", re.M)
+    counts = [0, 0]
+    for source in sources:
+        with open(source) as handle:
+            text = re.sub(r"//.*", "", handle.read())
+        counts[0] += len(plain.findall(text))
+        counts[1] += len(with_parameters.findall(text)) + len(re.findall(r"\bdefparam\b", text))
+    return counts
 
 
 def verdict_line(row, verdict):
@@ -367,9 +469,10 @@ def verdict_line(row, verdict):
     return line, shown
 
 
-def summarize(rows, verdicts, name):
+def summarize(block, rows, verdicts):
     """Print one line a row and the counts; pass only if every row is
-    killed, proved or waived, with at most MAX_WAIVED waived."""
+    killed, proved or waived, and the whole table waives at most MAX_WAIVED."""
+    name = block["name"]
     counts = {}
     for row, verdict in zip(rows, verdicts):
         line, shown = verdict_line(row, verdict)
@@ -382,14 +485,24 @@ def summarize(rows, verdicts, name):
     others = "".join(f", {n} {name}" for name, n in sorted(counts.items()))
     print(f"mutants: {name}, {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
           f"{waived} waived{others}")
-    if waived > MAX_WAIVED:
-        print(f"mutants: {name}, {waived} rows waived, more than the {MAX_WAIVED} allowed")
-        failed += waived - MAX_WAIVED
+    # Count the waivers of the whole table, so that a run of some units or
+    # rows cannot pass a table that waives too many
+    table_waived = sum(row["note"].startswith("waived") for row in table_rows(block))
+    over = table_waived > MAX_WAIVED
+    if over:
+        print(f"mutants: {name}, the table waives {table_waived} rows, more than the "
+              f"{MAX_WAIVED} allowed, so no waiver counts")
+        failed += waived
     print(f"{len(rows) - failed} passed, {failed} failed")
-    return 1 if failed else 0
+    return 1 if failed or over else 0
 
 
 MAX_WAIVED = 2
+
+# Every verdict that run_one gives
+VERDICTS = {"killed", "proved", "survived", "proof failed", "timed out", "does not build",
+            "no verdict", "line gone", "unchanged", "not in the block", "not a test",
+            "known issue"}
 
 
 def table_rows(block, units=None, ids=None):
@@ -404,7 +517,7 @@ def run(block, units, jobs, ids=()):
         return 1
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         verdicts = [verdict for _, verdict in pool.map(lambda row: run_one(block, row), rows)]
-    return summarize(rows, verdicts, block["name"])
+    return summarize(block, rows, verdicts)
 
 
 def run_single(block, ident, result):
@@ -413,6 +526,8 @@ def run_single(block, ident, result):
     if len(rows) != 1:
         print(f"mutant {ident}: not exactly one row in {block['table']}")
         return 1
+    if os.path.exists(result):
+        os.remove(result)
     row, verdict = run_one(block, rows[0])
     with open(result, "w") as handle:
         handle.write(verdict + "\n")
@@ -431,10 +546,16 @@ def report(block, name, results, units=None):
         path = os.path.join(results, f"{name}-{row['id']}.result")
         try:
             with open(path) as handle:
-                verdicts.append(handle.read().strip() or "no verdict")
+                verdict = handle.read().strip() or "no verdict"
         except OSError:
-            verdicts.append("no verdict")
-    return summarize(rows, verdicts, block["name"])
+            verdict = "no verdict"
+        proved = verdict == "proved" and row["note"].startswith("equivalent")
+        if verdict not in VERDICTS or verdict == "proved" and not proved:
+            print(f"mutant {row['id']}: {path} says '{verdict}', "
+                  f"which the runner does not give this row")
+            verdict = "unknown verdict"
+        verdicts.append(verdict)
+    return summarize(block, rows, verdicts)
 
 
 def main():
