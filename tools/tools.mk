@@ -17,6 +17,10 @@ sim_run = $(SIM) sim -f $(1) dv/c/pal_dpi.c -sv_lib $(LIBZ) --top $(2) --seed $(
 # multiply driven nets: $(1) top, $(2) file list, $(3) macro models
 elab_run = $(SYN) lint --top $(1) --rules chip --no-latches -f $(2) $(foreach m,$(3),--ours $(m))
 
+# The start of the simulator's line for a check, an assertion or a watchdog
+# that failed at run time
+SIM_FAILURE_LINE := ^(ERROR|FATAL):
+
 # Findings that fail elab even if the exit code passes
 ELAB_FINDINGS := latch|LINT-00|multiple conflicting drivers|no driver|logic loop
 
