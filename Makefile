@@ -42,7 +42,7 @@ KNOWN_FAIL :=
 known_only = echo " $(KNOWN_FAIL) " | grep -q " $(1) " \
 	  && grep -q 'failures of:' $(2) \
 	  && ! grep 'failures of:' $(2) | grep -v -E -q '$(KNOWN_KINDS_$(1))' \
-	  && ! grep -E '^(ERROR|FATAL):' $(2) | grep -v -E -q '$(or $(KNOWN_ERRORS_$(1)),^$$)'
+	  && ! grep -E '$(SIM_FAILURE_LINE)' $(2) | grep -v -E -q '$(or $(KNOWN_ERRORS_$(1)),^$$)'
 
 # Fixed seeds, overridable per test as SEEDS_<name>
 SEEDS ?= 1
