@@ -50,6 +50,21 @@ as follows.
        sees a beat every cycle, so the flag it cleared was already clear.
        The branch was removed, the line is gone and the row left the
        table. Row 31 was drawn in its place.
+   * - 35
+     - Row 5 brought back with its original fault, on the line that sets
+       ``live`` today. The mutant also clears ``live`` in a cycle with no
+       beat into the stage while the link is up. The beat stage's own
+       inputs could show this, but inside the packer the fetch stage and
+       the hold deliver the beats of a flit on consecutive cycles, so
+       ``live`` is never high in a cycle without a beat and the added clear
+       never acts. ``unit-pack`` passes on the mutant. The equivalence
+       checker gave no answer at ``pal_pack`` within its 1500 s budget,
+       because the proof needs that invariant and the checker found no
+       relation between the registers that holds it. The invariant itself
+       is proved by k-induction in ``formal/pack/pack.sby`` (``make
+       formal``), with every input of the packer free. The row still
+       fails ``make mutants``, because only the checker's proof counts
+       there.
    * - 10
      - Equivalent. The 8-bit silence count starts at 128, so counting up
        wraps to 0 after the same 128 cycles as counting down. The unit test
