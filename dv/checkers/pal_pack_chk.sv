@@ -352,10 +352,17 @@ module pal_pack_beat_chk (
     input logic [2:0] hold_count,
     input logic pk_fields_take,
     input logic phy_tx_flit_start,
-    input logic fields_start
+    input logic fields_start,
+    input logic live,
+    input logic in_valid
 );
 
   localparam logic [1:0] KIND_REPLAY = 2'd1;
+
+  // A flit's beats enter back to back, so a flit in progress gets a beat
+  // every cycle (formal/pack proves this inside the packer)
+  a_live_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) live |-> in_valid);
 
   // Only replayed flits are held, four beats at most
   a_hold_kind :
@@ -408,5 +415,7 @@ bind pal_pack_beat pal_pack_beat_chk u_pal_pack_beat_chk (
     .hold_count(hold_count),
     .pk_fields_take(pk_fields_take),
     .phy_tx_flit_start(phy_tx_flit_start),
-    .fields_start(fields_start)
+    .fields_start(fields_start),
+    .live(live),
+    .in_valid(in_valid)
 );
