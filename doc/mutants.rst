@@ -66,7 +66,9 @@ on one mutated copy.
 To run chosen rows only, give their numbers, for example
 ``scripts/mutants.py --block bridge run --ids 10 15 --jobs 2``. Each
 row's test log is kept as ``mutant.log`` in its copy, cut to its first
-20,000 and last 200 lines, and a proof's log as ``proof.log``.
+20,000 and last 200 lines, and a proof's log as ``proof.log``. A test is
+stopped 100 lines after its first failure, which already decides the
+verdict.
 
 How rows are drawn
 ------------------

@@ -356,19 +356,22 @@ def run_one(block, row):
 LOG_HEAD = 20000
 LOG_TAIL = 200
 TEST_TIMEOUT = 900
+LINES_AFTER_FAILURE = 100
 
 
 def run_test(work, test):
     """Run a test in the mutated copy and keep the head and tail of its log.
 
     Every line is scanned for run-time failures and build errors, so a long
-    log costs no memory. A wall-clock time-out gives no return code and is
-    reported on its own, never as a kill.
+    log costs no memory. The test is stopped a few lines after its first
+    failure, which already decides the verdict. A wall-clock time-out gives
+    no return code and is reported on its own, never as a kill.
     """
     seen = set()
     tail = collections.deque(maxlen=LOG_TAIL)
     skipped = 0
     failing = False
+    after_failure = None
     process = subprocess.Popen(["make", "-C", work, test], stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace",
                                start_new_session=True, env=child_env())
@@ -376,8 +379,9 @@ def run_test(work, test):
     timer.start()
     with open(os.path.join(work, "mutant.log"), "w") as log:
         for count, line in enumerate(process.stdout):
-            if failing and RUN_FAILURE_SCOPE.match(line):
+            if failing and RUN_FAILURE_SCOPE.match(line) and after_failure is None:
                 seen.add("run failure")
+                after_failure = 0
             failing = bool(RUN_FAILURE.match(line))
             if not failing and BUILD_ERROR.match(line):
                 seen.add("build error")
@@ -387,6 +391,18 @@ def run_test(work, test):
                 if len(tail) == tail.maxlen:
                     skipped += 1
                 tail.append(line)
+            if after_failure is not None:
+                after_failure += 1
+                if after_failure == LINES_AFTER_FAILURE:
+                    try:
+                        os.killpg(process.pid, signal.SIGKILL)
+                    except ProcessLookupError:
+                        pass
+                    note = "... test stopped after its first failure ...\n"
+                    if count < LOG_HEAD:
+                        log.write(note)
+                    else:
+                        tail.append(note)
         if skipped:
             log.write(f"... {skipped} lines left out ...\n")
         log.writelines(tail)
