@@ -159,7 +159,7 @@ others with seed 1). All 66 runs passed.
      - 78/80
    * - ``rtl/adm/pal_adm_acct.v``
      - 47/47
-     - 321/326
+     - 323/326
    * - ``rtl/coal/pal_coal.v``
      - 48/48
      - 217/224
@@ -186,7 +186,7 @@ others with seed 1). All 66 runs passed.
      - 1,264/1,264
    * - Total
      - 865/877 (98.6%)
-     - 2,719/2,789 (97.5%)
+     - 2,721/2,789 (97.6%)
 
 Both totals are above the 90% gate. The branch figure of the two RAM
 wrappers is low because each parameter set counts on its own, and the row
