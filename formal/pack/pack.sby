@@ -21,9 +21,9 @@ paths: depth 24
 smtbmc yices
 
 [script]
-beats: read_slang -I . pal_crc32_slice.v pal_ffs.v pal_rr_arb.v pal_pack_sched.v pal_pack_fetch.v pal_pack_beat.v pal_pack.v pal_pack_fv.sv --top pal_pack_fv
-paths: read_slang -I . -D COVER_PATHS pal_crc32_slice.v pal_ffs.v pal_rr_arb.v pal_pack_sched.v pal_pack_fetch.v pal_pack_beat.v pal_pack.v pal_pack_fv.sv --top pal_pack_fv
-prep -top pal_pack_fv
+beats: read_slang -I . pal_crc32_slice.v pal_ffs.v pal_rr_arb.v pal_pack_sched.v pal_pack_fetch.v pal_pack_beat.v pal_pack.v pal_pack_fv.sv --top pal_pack
+paths: read_slang -I . -D COVER_PATHS pal_crc32_slice.v pal_ffs.v pal_rr_arb.v pal_pack_sched.v pal_pack_fetch.v pal_pack_beat.v pal_pack.v pal_pack_fv.sv --top pal_pack
+prep -top pal_pack
 
 [files]
 rtl/include/pal_params.vh
