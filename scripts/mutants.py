@@ -498,7 +498,7 @@ def summarize(block, rows, verdicts):
     proved = counts.pop("proved", 0)
     waived = counts.pop("waived", 0)
     failed = sum(counts.values())
-    others = "".join(f", {n} {name}" for name, n in sorted(counts.items()))
+    others = "".join(f", {n} {verdict}" for verdict, n in sorted(counts.items()))
     print(f"mutants: {name}, {len(rows)} rows, {killed} killed, {proved} proved equivalent, "
           f"{waived} waived{others}")
     # Count the waivers of the whole table, so that a run of some units or
@@ -551,7 +551,7 @@ def run_single(block, ident, result):
     return 0
 
 
-def report(block, name, results, units=None):
+def report(block, results, units=None):
     """Summarize the result files of every row; a missing one fails."""
     rows = table_rows(block, units)
     if not rows:
@@ -559,14 +559,14 @@ def report(block, name, results, units=None):
         return 1
     verdicts = []
     for row in rows:
-        path = os.path.join(results, f"{name}-{row['id']}.result")
+        path = os.path.join(results, f"{block['name']}-{row['id']}.result")
         try:
             with open(path) as handle:
                 verdict = handle.read().strip() or "no verdict"
         except OSError:
             verdict = "no verdict"
-        proved = verdict == "proved" and row["note"].startswith("equivalent")
-        if verdict not in VERDICTS or verdict == "proved" and not proved:
+        unproven = verdict == "proved" and not row["note"].startswith("equivalent")
+        if verdict not in VERDICTS or unproven:
             print(f"mutant {row['id']}: {path} says '{verdict}', "
                   f"which the runner does not give this row")
             verdict = "unknown verdict"
@@ -601,7 +601,7 @@ def main():
     if args.command == "one":
         return run_single(block, args.id, args.result)
     if args.command == "report":
-        return report(block, args.block, args.results, args.units)
+        return report(block, args.results, args.units)
     return run(block, args.units, args.jobs, args.ids)
 
 
