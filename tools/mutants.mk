@@ -23,23 +23,9 @@ mutant_proof = rm -rf $(4) && mkdir -p $(4)/rtl/in $(4)/mutant/in && \
 	fi; \
 	for side in rtl mutant; do \
 	  cp $(4)/net.v $(4)/$$side/in/net.v; \
-	  { echo "input_paths:"; \
-	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	    echo "verilog_design1_top: '$(1)'"; \
-	    echo "verilog_design2_top: '$(1)'"; \
-	    echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(5),'$(l)'))]"; \
-	    echo "mode: reset"; \
-	    echo "golden_x: free"; \
-	    echo "coarse_cells: true"; \
-	    echo "clock: ['clk']"; \
-	    resets=""; for r in $(6); do resets="$${resets:+$$resets, }$$r: 0"; done; \
-	    echo "reset: {$$resets}"; \
-	    echo "reset_cycles: 2"; \
-	    echo "threads: 2"; \
-	    echo "budget_wall_s: 1500"; \
-	    echo "report_json: 'report.json'"; \
-	    echo "log_file: 'eqc.log'"; } > $(4)/$$side/job.yaml; \
+	  resets=""; for r in $(6); do resets="$${resets:+$$resets, }$$r: 0"; done; \
+	  $(call eqc_job,$(1),$(5),reset,$$resets,"threads: 2" "budget_wall_s: 1500") \
+	    > $(4)/$$side/job.yaml; \
 	  (cd $(4)/$$side && $(EQC) --config job.yaml > verdict.txt 2>&1); \
 	  status=$$?; \
 	  echo "mutant proof: $$side against the mutant's netlist: $$(grep -h 'Verdict' $(4)/$$side/verdict.txt | tail -n 1 | sed 's/.*Verdict: //' | cut -c1-120)"; \

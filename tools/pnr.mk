@@ -18,6 +18,25 @@ corner_run = PNR_RESULTS=$(abspath $(2))/results/asap7/$(1)/base \
 	$(PNR) -no_init -no_splash -threads 1 -exit syn/corner_slack.tcl > $(2)/corners.txt 2>&1 \
 	|| echo "pnr: slack report of each corner failed, log in $(2)/corners.txt"
 
+# Write the job of one equivalence check of in/net.v against in/ref.v, as
+# shell commands: $(1) top, $(2) libraries, $(3) mode, $(4) resets as
+# 'name: 0' items, $(5) further 'key: value' lines, each quoted
+eqc_job = { echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(2),'$(l)'))]"; \
+	  echo "mode: $(3)"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "reset: {$(4)}"; \
+	  echo "reset_cycles: 2"; \
+	  printf '%s\n' $(5); \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqc.log'"; }
+
 # Prove the routed netlist equal to the RTL: $(1) top, $(2) synthesis folder
 # with files.f and stages, $(3) work folder. The checker refuses inputs in its
 # own folder, so they go one folder below it.
@@ -27,22 +46,8 @@ eqc_run = rm -rf $(3)/eqc && mkdir -p $(3)/eqc/in && \
 	  > $(3)/eqc/ref.log 2>&1 && \
 	cp $(3)/results/asap7/$(1)/base/6_final.v $(3)/eqc/in/net.v && \
 	cp -r $(2)/stages $(3)/eqc/in/stages && \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(1)'"; \
-	  echo "verilog_design2_top: '$(1)'"; \
-	  echo "liberty_files: [$(subst $(eval) ,$(comma) ,$(foreach l,$(SYN_LIBS),'$(l)'))]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "reset: {rst_n: 0}"; \
-	  echo "reset_cycles: 2"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 1800"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqc.log'"; } > $(3)/eqc/job.yaml && \
+	$(call eqc_job,$(1),$(SYN_LIBS),replace,rst_n: 0,"hints: ['in/stages']" "budget_wall_s: 1800") \
+	  > $(3)/eqc/job.yaml && \
 	(cd $(3)/eqc && $(EQC) --config job.yaml > verdict.txt 2>&1); \
 	eqc_status=$$?; grep -h "Verdict" $(3)/eqc/verdict.txt; \
 	if [ $$eqc_status -eq 0 ]; then echo "PASS $(1) equivalence"; \
