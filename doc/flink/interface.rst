@@ -1336,9 +1336,10 @@ follows. Where the order is free, a test must accept either order.
    * - Flush and an INIT or INIT_ACK that passes its checks in the same
        cycle
      - The flit is used as in any other cycle.
-   * - Flush and an ack in one cycle
-     - The ack in the cycle that decides the flush is not applied, and
-       the flits it would release count in TX_LOST.
+   * - Flush and an ack or NAK in one cycle
+     - The ack and NAK of a flit that passes in the cycle that decides
+       the flush are not applied. The NAK counts neither SNAK_RCVD nor
+       GNAK_RCVD, and the flits the ack would release count in TX_LOST.
    * - Peer INIT or INIT_ACK and software re-init in one cycle, in INIT
        or ACTIVE
      - One flush and one new own tag. The flit is judged in INIT with the
@@ -1363,7 +1364,8 @@ follows. Where the order is free, a test must accept either order.
        retrain after this one counts on from it.
    * - A data or control flit that passes in the cycle whose edge leaves
        ACTIVE
-     - The flit is used.
+     - The flit is used, except its ack and NAK when that edge decides a
+       flush.
    * - An INIT_ACK owed when a retrain starts
      - It is dropped. The peer, which renews its tag when the link falls,
        sends a new INIT after the retrain.

@@ -200,8 +200,8 @@ a slack and gives it when it reports a mismatch:
   cycle of the fall or the next does not leave and is counted again when
   the go-back binds it;
 * TX_LOST, by the flits that the ack of a flit passing in the cycle of a
-  CTRL.REINIT write releases, because the specification does not say
-  whether that flit is used.
+  CTRL.REINIT write would release, because the model applies that ack
+  and the block does not (interface specification, Collisions).
 
 The model places a replay timer expiry within a few cycles, so when it
 predicts FAILED from the retrain limit it lets the block send and take
@@ -758,14 +758,11 @@ run against it.
 Notes on the specification
 --------------------------
 
-These cases are not failures, and the model accepts both readings:
-
-* Whether the ack of a flit that passes in the cycle of a CTRL.REINIT write
-  is used is not stated. The block does not use it, so the flits it would
-  have released count in TX_LOST.
-* Whether a first beat taken in the flush cycle of a new peer session
-  belongs to the old session (and counts in TX_LOST) or the new one is not
-  stated. The model takes it as the new session's first flit.
+The specification does not state whether a first beat taken in the flush
+cycle of a new peer session belongs to the old session (and counts in
+TX_LOST) or to the new one. This case is not a failure, and the model
+accepts both readings. It takes such a beat as the new session's first
+flit.
 
 Cover points
 ------------
