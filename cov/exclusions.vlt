@@ -28,4 +28,4 @@ coverage_off -file "rtl/flink/enc/pal_fl_enc_tail.v" -lines 28-45
 // The default arm of the flit link state case. The state register only
 // takes the five named codes, so the arm for the three unused codes cannot
 // be reached.
-coverage_off -file "rtl/flink/lnk/pal_fl_lnk.v" -lines 399
+coverage_off -file "rtl/flink/lnk/pal_fl_lnk.v" -lines 405

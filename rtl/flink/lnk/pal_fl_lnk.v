@@ -27,6 +27,7 @@ module pal_fl_lnk (
     fd_ev_crc_err,
     fd_ev_hdr_err,
     fd_ev_cut,
+    fe_new_take,
     fe_init_sent,
     fe_init_ack_sent,
     fe_ev_snak_sent,
@@ -107,6 +108,7 @@ module pal_fl_lnk (
   input wire fd_ev_cut;
 
   // Encoder
+  input wire fe_new_take;
   input wire fe_init_sent;
   input wire fe_init_ack_sent;
   input wire fe_ev_snak_sent;
@@ -265,7 +267,10 @@ module pal_fl_lnk (
 
   // Flits left unacked once the passing ack is applied. The replay
   // controller clears fr_unacked only at the edge that ends the flush
-  // cycle, so nothing is taken as unacked while fk_flush is high.
+  // cycle, so nothing is taken as unacked while fk_flush is high. A new
+  // flit taken in this cycle is unacked at this edge and no ack of this
+  // cycle can pass it, but fr_unacked and fr_next_tx count it only from the
+  // next cycle. The encoder takes nothing in a flush cycle.
   wire [PAL_FL_SEQ_W-1:0] last_tx;
   wire acks_all;
   wire unacked_left;
@@ -273,7 +278,8 @@ module pal_fl_lnk (
   assign last_tx = fr_next_tx - SEQ_ONE;
   assign acks_all = (ack_moves && (fd_rx_ack == last_tx)) ||
       (ack_moved && (rx_ack_s1 == last_tx));
-  assign unacked_left = (fr_unacked != {PAL_FL_WINDOW_W{1'b0}}) && !acks_all && !fk_flush;
+  assign unacked_left = fe_new_take ||
+      ((fr_unacked != {PAL_FL_WINDOW_W{1'b0}}) && !acks_all && !fk_flush);
 
   // Retrain count and limit, after the ack of the same cycles
   wire [PAL_FL_THRESH_W:0] retrains_inc;

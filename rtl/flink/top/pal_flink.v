@@ -328,6 +328,7 @@ module pal_flink (
         .fd_ev_crc_err     (fd_ev_crc_err),
         .fd_ev_hdr_err     (fd_ev_hdr_err),
         .fd_ev_cut         (fd_ev_cut),
+        .fe_new_take       (fe_new_take),
         .fe_init_sent      (fe_init_sent),
         .fe_init_ack_sent  (fe_init_ack_sent),
         .fe_ev_snak_sent   (fe_ev_snak_sent),
