@@ -79,6 +79,7 @@ module tb;
   logic [9:0] fd_rx_echo = '0;
   logic [2:0] fd_ev_corr_bytes = '0;
   logic [12:0] ev = '0;
+  logic fe_new_take = 1'b0;
   logic fe_init_sent = 1'b0;
   logic fe_init_ack_sent = 1'b0;
   logic [1:0] ft_buffered = '0;
@@ -148,6 +149,7 @@ module tb;
       .fe_ev_replayed    (ev[10]),
       .fr_ev_timer_rewind(ev[11]),
       .ft_ev_framing     (ev[12]),
+      .fe_new_take       (fe_new_take),
       .fe_init_sent      (fe_init_sent),
       .fe_init_ack_sent  (fe_init_ack_sent),
       .ft_buffered       (ft_buffered),
@@ -195,6 +197,7 @@ module tb;
     bit [9:0] oldest;
     bit [9:0] next;
     int       unacked;
+    bit       take;
     bit       sw_reinit;
     bit       sw_retrain;
     int       limit;
@@ -302,7 +305,8 @@ module tb;
 
     // Ack progress of a flit that passed in ACTIVE up to the cycle of the
     // retrain is applied first. It clears the count, and the retrain and
-    // the limit then see only the flits that the ack leaves unacked.
+    // the limit then see only the flits that the ack leaves unacked, with
+    // a new flit taken in the cycle of the retrain among them.
     function void start_retrain(lnk_in_t in, bit link_lost, bit progress, int left);
       int base = progress ? 0 : retrains;
       if (left != 0 && base + 1 > in.limit) begin
@@ -337,6 +341,7 @@ module tb;
       bit asked = (in.retrain_req && !flush) || in.sw_retrain;
       if (in.unacked != 0 && moves) left = 10'(in.next - in.rx_ack - 10'd1);
       else if (in.unacked != 0 && moved_before) left = 10'(in.next - moved_ack - 10'd1);
+      if (in.take && !flush) left++;
       now++;
       counted = {1'b0, counted[1]};
       ack_moved = moves;
@@ -606,6 +611,7 @@ module tb;
       in.oldest = fr_oldest;
       in.next = fr_next_tx;
       in.unacked = fr_unacked;
+      in.take = fe_new_take;
       in.sw_reinit = wr && paddr == A_CTRL && pwdata[0];
       in.sw_retrain = wr && paddr == A_CTRL && pwdata[1];
       in.limit = r_limit;
@@ -1133,6 +1139,113 @@ module tb;
     wr(A_RETRAIN_LIMIT, 4);
   endtask
 
+  // A new flit is taken in cycle V, whose closing edge starts a retrain.
+  // Every earlier flit is acked, or with_ack passes a control flit in V
+  // whose ack releases the six earlier ones. The replay controller counts
+  // the new flit from V + 1 and reports the ack at V + 2, as it does in the
+  // block. The new flit is unacked at the entry, so the retrain counts one,
+  // and at RETRAIN_LIMIT 0 the block enters FAILED instead, asks the PHY
+  // for nothing and counts no RETRAIN. A fall keeps the link down for 40
+  // cycles. The block is brought back to ACTIVE for the next case.
+  localparam int TAKE_FALL = 40;
+  localparam string CAUSE_NAME[3] = '{"link fall", "CTRL.RETRAIN", "replay request"};
+
+  task automatic take_at_retrain(input int cause, input bit with_ack, input int limit,
+                                 input string what);
+    logic [31:0] count0;
+    bit want_failed = limit == 0;
+    bit req_seen = 0;
+    int last = (cause == BY_FALL) ? TAKE_FALL : 2;
+
+    // Start in ACTIVE with RETRAINS and IRQ_STATUS clear
+    wr(A_RETRAIN_LIMIT, limit);
+    wr(A_IRQ_STATUS, 3'b111);
+    rd(A_COUNTERS + 4 * C_RETRAIN, count0);
+    expect_reg(A_STATUS, 32'h0000_0012, $sformatf("%s: STATUS before the take", what));
+
+    // Show every flit acked, or six unacked for the ack to release
+    fr_oldest  = 10'd100;
+    fr_next_tx = with_ack ? 10'd106 : 10'd100;
+    fr_unacked = with_ack ? 6 : 0;
+    wait_cycles(2);
+
+    // Take the flit and start the retrain in V, cycle 0
+    direct_rx  = 1;
+    fd_rx_type = T_CTRL;
+    fd_rx_seq  = 0;
+    for (int k = -1; k <= last; k++) begin
+      if (k == 0) begin
+        check(fk_active && !fk_flush && !fk_send_init && !fk_send_init_ack, $sformatf(
+              "%s: the encoder could take no new flit at V", what));
+        last_bind = cycle;
+      end
+      fe_new_take = k == 0;
+      fd_rx_valid = with_ack && k == 0;
+      fd_rx_ack = (k == 0) ? 10'd105 : 10'h3ff;
+      fr_ack_progress = with_ack && k == 2;
+      if (k == 1) begin
+        fr_next_tx = fr_next_tx + 10'd1;
+        fr_unacked = fr_unacked + 8'd1;
+      end else if (k == 2 && with_ack) begin
+        fr_oldest  = 10'd106;
+        fr_unacked = 1;
+      end
+      phy_link_up = (cause != BY_FALL) || k < 0 || k >= TAKE_FALL;
+      fr_retrain_req = (cause == BY_REQUEST) && k == 0;
+      psel = (cause == BY_SOFTWARE) && (k == -1 || k == 0);
+      penable = (cause == BY_SOFTWARE) && k == 0;
+      pwrite = psel;
+      paddr = A_CTRL;
+      pwdata = 2;
+      wait_cycles(1);
+      req_seen |= phy_retrain_req;
+      if (k == 0)
+        check(fk_state == 3'(want_failed ? FAILED : RETRAIN), $sformatf(
+              "%s: state %0d after the edge of the take, expected %0d", what, fk_state,
+              want_failed ? FAILED : RETRAIN));
+    end
+    direct_rx = 0;
+    fr_ack_progress = 0;
+    phy_link_up = 1;
+
+    // Check the entry and the training, or FAILED held for ten cycles
+    if (want_failed) begin
+      repeat (10) begin
+        wait_cycles(1);
+        req_seen |= phy_retrain_req;
+      end
+      check(!req_seen, $sformatf("%s: phy_retrain_req raised on the way to FAILED", what));
+      expect_reg(A_STATUS, 32'h0000_0014, $sformatf("%s: STATUS in FAILED", what));
+      expect_reg(A_IRQ_STATUS, 3'b001, $sformatf("%s: IRQ_STATUS in FAILED", what));
+      expect_reg(A_COUNTERS + 4 * C_RETRAIN, count0, $sformatf("%s: RETRAIN counter", what));
+    end else begin
+      if (cause == BY_FALL) begin
+        wait_state(ACTIVE, 5, what);
+        check(!req_seen, $sformatf("%s: phy_retrain_req raised after a fall", what));
+      end else begin
+        phy_retrain(5);
+        wait_state(ACTIVE, 5, what);
+      end
+      expect_reg(A_STATUS, {8'd0, 8'd1, 8'd0, 8'h12}, $sformatf("%s: STATUS after link-up", what));
+      expect_reg(A_IRQ_STATUS, 0, $sformatf("%s: IRQ_STATUS after link-up", what));
+      expect_reg(A_COUNTERS + 4 * C_RETRAIN, count0 + 1, $sformatf("%s: RETRAIN counter", what));
+    end
+
+    // Bring the block back to ACTIVE and clear RETRAINS with ack progress
+    fr_unacked = 0;
+    fr_oldest  = 0;
+    fr_next_tx = 0;
+    wait_cycles(2);
+    if (fk_state == 3'(RETRAIN)) begin
+      if (cause != BY_FALL) phy_retrain(5);
+      wait_state(ACTIVE, 5, $sformatf("%s: relink", what));
+    end else if (fk_state == 3'(FAILED)) leave_failed(10'd302, what);
+    fr_ack_progress = 1;
+    wait_cycles(1);
+    fr_ack_progress = 0;
+    wr(A_IRQ_STATUS, 3'b111);
+  endtask
+
   task automatic do_reset(input int cycles_low);
     @(posedge clk);
     #3;
@@ -1630,6 +1743,21 @@ module tb;
     end
     wr(A_RETRAIN_LIMIT, 4);
     wr(A_IRQ_STATUS, 3'b111);
+
+    // A new flit taken at the edge that starts a retrain counts as unacked,
+    // alone or beside an ack of every earlier flit
+    $display("lnk: retrain at the edge that takes a new flit");
+    for (int limit = 0; limit <= 255; limit += 255) begin
+      for (int cause = BY_FALL; cause <= BY_REQUEST; cause++) begin
+        take_at_retrain(cause, 0, limit, $sformatf(
+                        "limit %0d, %s at the take of the only unacked flit", limit,
+                        CAUSE_NAME[cause]));
+        take_at_retrain(cause, 1, limit, $sformatf(
+                        "limit %0d, %s at the take beside an ack of every earlier flit", limit,
+                        CAUSE_NAME[cause]));
+      end
+    end
+    wr(A_RETRAIN_LIMIT, 4);
 
     $display("lnk: retrain limit");
     flushes0 = flush_count;
