@@ -193,7 +193,7 @@ Encoder
      - Width
      - Meaning
    * - ``fe_new_take``
-     - tx, rpl
+     - tx, rpl, lnk
      - 1
      - Pulse at a flit boundary: the head flit of the input buffer is sent
        next. Combinational from the encoder's boundary state and
@@ -500,8 +500,9 @@ tables above and at the block's ports.
        ``fd_rx_echo``,
        ``fd_ev_corr_bytes``, ``fd_ev_corr_flit``, ``fd_ev_uncorr``,
        ``fd_ev_crc_err``, ``fd_ev_hdr_err``, ``fd_ev_cut``,
-       ``fe_init_sent``, ``fe_init_ack_sent``, ``fe_ev_snak_sent``,
-       ``fe_ev_gnak_sent``, ``fe_ev_replayed``, ``ft_buffered``,
+       ``fe_new_take``, ``fe_init_sent``, ``fe_init_ack_sent``,
+       ``fe_ev_snak_sent``, ``fe_ev_gnak_sent``, ``fe_ev_replayed``,
+       ``ft_buffered``,
        ``ft_ev_framing``, ``fr_unacked``, ``fr_oldest``, ``fr_next_tx``,
        ``fr_retrain_req``, ``fr_ack_progress``, ``fr_rewinds``,
        ``fr_ev_snak_rcvd``, ``fr_ev_gnak_rcvd``, ``fr_ev_timer_rewind``,
@@ -1027,13 +1028,20 @@ retrain counts and before RETRAIN_LIMIT is judged. Link control therefore
 compares ``fd_rx_ack`` with ``fr_oldest`` - 1 of a passing data or control
 flit itself and keeps the result and the ack for one cycle.
 ``fr_unacked`` does not hold that ack yet, so flits count as left unacked
-only when ``fr_unacked`` is not zero and the ack is not ``fr_next_tx`` - 1.
+when ``fr_unacked`` is not zero and the ack is not ``fr_next_tx`` - 1.
+A new flit taken in the cycle a retrain starts is unacked at the entry,
+but ``fr_unacked`` and ``fr_next_tx`` show it only from the next cycle.
+Link control therefore reads ``fe_new_take`` and counts a flit as left
+unacked whenever it is high, also beside an ack of every earlier flit.
+The take is formed late in the cycle from the encoder's boundary logic,
+and in link control it feeds only the retrain count and the RETRAIN_LIMIT
+check.
 In the cycle of ``fk_flush`` nothing counts as unacked, because
 ``fr_unacked`` still holds the count from before the flush until the edge
-that ends that cycle. A retrain request from the replay controller in
-that cycle is dropped, because the go-back that raised it fell in the
-cycle that decided the flush, and the flush wins over a request of its
-own cycle. The retrain start marks the report of an ack it has counted, and
+that ends that cycle, and the encoder takes no flit in that cycle. A
+retrain request from the replay controller in that cycle is dropped,
+because the go-back that raised it fell in the cycle that decided the
+flush, and the flush wins over a request of its own cycle. The retrain start marks the report of an ack it has counted, and
 the marked report neither clears the count nor counts as progress again.
 A training of one cycle returns the block to ACTIVE before that report
 arrives, so the mark, not the state, tells it apart.

@@ -27,17 +27,17 @@ and area in um2.
    * - Figure
      - Value
    * - Worst slack, layout estimate
-     - 51.0
+     - 127.0
    * - Worst path slack before buffering
-     - -166.7
+     - -199.2
    * - Total negative slack before buffering
-     - -16,976.3
+     - -18,804.9
    * - Cells
-     - 94,342
+     - 94,232
    * - Registers
      - 15,362
    * - Cell area
-     - 47,340.8
+     - 47,345.5
    * - Macros
      - 12 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
    * - Result
@@ -51,29 +51,30 @@ Worst slack of each unit before buffering, from the same run:
    * - Unit
      - Slack
    * - ``u_dec``
-     - 326.7
+     - 259.9
    * - ``u_enc``
-     - 652.4
+     - 1,032.2
    * - ``u_lnk``
-     - 384.6
+     - 297.5
    * - ``u_rpl``
-     - 116.0
+     - 151.5
    * - ``u_rx``
-     - -166.7
+     - -199.2
    * - ``u_tx``
-     - 559.2
+     - 432.4
 
 The worst path, on the layout estimate and before buffering alike, runs
-from the ACK_BOUND register (``u_lnk.u_regs.fk_ack_bound``) through the
-encoder's ack wait compare, a chain of twelve full adders, and its choice
-at a flit boundary into the write pointer of the receive sequencer's NAK
-queue (``u_rx.u_nakq``), which the choice pops. It is 41 cells deep and
-misses by 166.7 ps before buffering, because the choice fans out to over
-a hundred pins before any buffer is placed. The figures move by a hundred
-ps or more between runs on nearly the same RTL: the run before the last
-change to link control met the layout estimate by 166.0 ps, with its
-worst path starting at link control's state. Every unit laid out alone
-meets timing at both corners.
+from link control's ``fk_active`` register through the encoder's choice
+at a flit boundary into the entries of the receive sequencer's NAK queue
+(``u_rx.u_nakq``), which the choice pops. It is 33 cells deep and misses
+by 199.2 ps before buffering, because a net of the encoder's boundary
+logic on that path drives 88 pins before any buffer is placed. The figures move by a hundred ps or
+more between runs on nearly the same RTL. The run before the last change
+to link control met the layout estimate by 51.0 ps and missed by 166.7
+ps before buffering, on a path from the ACK_BOUND register through the
+encoder's ack wait compare and the same choice. The worst path of link
+control itself starts at the APB address. Every unit laid out alone meets
+timing at both corners.
 
 Layout
 ------
@@ -94,7 +95,7 @@ stops it unless you add ``-k``.
 ``SYN_THREADS`` sets the threads of synthesis and the cores of the layout
 flow, and it defaults to every core of the machine.
 
-The whole flit link has 94,342 cells after ``make flink-synth``, past
+The whole flit link has 94,232 cells after ``make flink-synth``, past
 the 40,000 at which the requirements allow a smaller layout, so it is
 laid out unit by unit, with
 the bridge's layout configuration (``syn/config.mk``) and constraints
@@ -121,10 +122,10 @@ Layout results
 
 Measured by ``make flpnr-<unit>`` for each of the six units
 (``SYN_THREADS=2``, and 4 for ``lnk``), on the RTL in this tree and with
-the constraints and settings in ``syn/``. ``dec``, ``tx``, ``rpl`` and
-``rx`` were laid out before the last changes to link control and the
-encoder, and ``enc`` before the last change to link control. Those
-changes touched neither their RTL nor a file they include. Cells are the
+the constraints and settings in ``syn/``. ``enc`` was laid out before the
+last two changes to link control, and ``dec``, ``tx``, ``rpl`` and ``rx``
+before those and the last change to the encoder. None of these changes
+touched their RTL or a file they include. Cells are the
 standard cells after layout, with buffers and tap cells. Slack is in ps,
 area in um2.
 
@@ -150,10 +151,10 @@ area in um2.
      - 18,445.4
      - 40%
    * - ``lnk``
-     - 5,258
-     - 670.4
+     - 5,296
+     - 670.3
      - 0
-     - 1,848.1
+     - 1,851.5
      - 40%
    * - ``tx``
      - 32,037
@@ -207,14 +208,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 126.6
      - 60.5
    * - ``lnk``
-     - 762.0
-     - 1,389.5
-     - 36.4
-     - 30.1
-     - 1,732.8
-     - 1,854.3
-     - 93.7
-     - 55.0
+     - 647.8
+     - 1,328.4
+     - 43.1
+     - 27.0
+     - 1,771.7
+     - 1,873.4
+     - 50.3
+     - 38.0
    * - ``tx``
      - 824.3
      - 1,172.4
@@ -271,9 +272,9 @@ fast corner, and the proof:
      - 10 min
      - PASS
    * - ``lnk``
-     - 5,112 of 5,112
+     - 5,151 of 5,151
      - 0
-     - 107.2
+     - 108.1
      - Equal
      - 1 min
      - PASS
@@ -304,14 +305,15 @@ designs from a reset of two cycles and pairs no registers. The wall time
 is that of the make target, synthesis and the proof included, with two
 layouts running at a time on a shared machine.
 
-The worst setup path of the encoder, the decoder and the transmit
-interface starts at an input port, because each unit alone sees a fifth
-of the period outside every port. In the encoder it also ends at an
-output (``fk_ack_bound`` to ``fe_nak_take``). In the whole block that path
-runs from a register of the link controller through the encoder to the
-NAK queue of the receive sequencer. The unit layouts time such a path
-only against the port budgets of each unit, and no layout times it end
-to end. The synthesis of the whole block times it with the layout
+The worst setup path of the encoder, the decoder, the transmit interface
+and link control starts at an input port, because each unit alone sees a
+fifth of the period outside every port. In link control it runs from
+``fr_unacked`` into the TX_LOST counter. In the encoder it also ends at
+an output (``fk_ack_bound`` to ``fe_nak_take``), and in the whole block
+that path runs from a register of the link controller through the
+encoder to the NAK queue of the receive sequencer. The unit layouts time
+such a path only against the port budgets of each unit, and no layout
+times it end to end. The synthesis of the whole block times it with the layout
 estimate (``make flink-synth`` above).
 
 Gate-level simulation

@@ -489,6 +489,21 @@ Tests
        controller request in the flush cycle, as a go-back in cycle V
        raises it, must be dropped (Collisions): the block stays ACTIVE,
        answers the INIT and counts no retrain.
+   * - ``flunit-lnk``, retrain at a take
+     - Cases of the link control unit test, on its own bench. The encoder
+       takes a new flit (``fe_new_take``) in cycle V, and a retrain starts
+       at edge V by a fall of ``phy_link_up`` for 40 cycles, a CTRL.RETRAIN
+       write or a replay controller request. Every earlier flit is acked,
+       or a control flit that passes in V acks all six earlier flits. The
+       replay controller shows the new flit from V + 1 and the ack from
+       V + 2. By the Transmit sequence and Retrain rules the new flit is
+       unacked at the entry, so at RETRAIN_LIMIT 255 the block must enter
+       RETRAIN and return to ACTIVE with STATUS.RETRAINS 1, IRQ_STATUS.FAILED
+       clear and the RETRAIN counter one higher, and must raise
+       ``phy_retrain_req`` for a write or a request and not for a fall. At
+       RETRAIN_LIMIT 0 it must enter FAILED at edge V with RETRAINS 0,
+       IRQ_STATUS.FAILED set, no ``phy_retrain_req`` and no RETRAIN count
+       (12 cases).
    * - ``random``
      - Random load, TVALID gaps, bad frames, every kind of channel fault,
        retrains by request and by link loss, software re-inits, resets of
@@ -599,7 +614,7 @@ The reset check was seen to fail on a copy of the netlist in which the
 reset pin of the ``phy_retrain_req`` flop was tied high. Both blocks
 reported an unknown ``phy_retrain_req`` in all 780 checked cycles.
 
-Results on the netlist of the RTL in this tree (94,342 cells, 15,362
+Results on the netlist of the RTL in this tree (94,232 cells, 15,362
 registers, 14 macros), seed 1:
 
 .. list-table::
@@ -665,6 +680,14 @@ dropped a replay request there, with the same testbench, all three fail
 on seed 1: ``retrain_after_flush`` in the 4 of its 12 cases whose fall
 is first sampled at V + 1, ``retrain_flush_sweep`` in all 120 of its 600
 trials at V + 1, and ``flunit-lnk`` in every new case at V + 1.
+
+On the RTL in this tree, ``flunit-lnk`` passes on seeds 1 to 3 under the
+simulator and under Verilator (``make flink-coverage-lnk``). On the RTL
+before link control counted a flit taken at the edge of a retrain start,
+with the same testbench, all 12 cases of a retrain at a take fail on
+seeds 1 to 3: STATUS.RETRAINS reads 0 instead of 1 at RETRAIN_LIMIT 255,
+and at RETRAIN_LIMIT 0 the block enters RETRAIN instead of FAILED. That
+run kept the port ``fe_new_take`` and left it unused.
 
 On the RTL in this tree, ``nakq_retrain`` and ``retrain_ack_progress``
 pass on seeds 1 to 3, under the simulator and under Verilator. Both fail on
