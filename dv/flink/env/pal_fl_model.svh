@@ -314,16 +314,59 @@ class fl_model;
       else if (trace) $display("[%0d] model: %s drops CTRL.RETRAIN for the flush", t, names[s]);
       return;
     end
-    retrain_entry(s, t);
+    retrain_entry(s, t, 0);
+  endfunction
+
+  // A data flit whose first beat leaves at edge t or in the two cycles
+  // after it was bound by t, and so was transmitted at an entry at t,
+  // though the model takes it as sent only at its first beat. A flit bound
+  // before a flush belongs to the old session.
+  function bit bound_unseen(int s, longint t);
+    for (longint c = t; c <= t + 2; c++) begin
+      if (!buckets.exists(c)) continue;
+      foreach (buckets[c][i])
+      if (buckets[c][i].side == s && buckets[c][i].kind == EV_TX &&
+          flit_hdr(buckets[c][i].flit).ftype == PAL_FL_TYPE_DATA &&
+          longint'(buckets[c][i].data) > side[s].flush_cycle + 2)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Whether the fall at edge t muted a new data flit bound at t - 1 or t,
+  // which never shows on the wire. With nothing transmitted unacked no
+  // replay waits, so the flit is bound at the first edge after its last
+  // beat is taken, in ACTIVE, and four cycles or more after the last
+  // boundary seen on the wire. An INIT or INIT_ACK still owed takes the
+  // boundary first. A control flit muted at t - 1 would hold back a flit
+  // whose last beat was taken at t - 1, but it cannot be seen, so that
+  // flit is taken as muted.
+  function bit muted_at(int s, longint t);
+    fl_side m;
+    longint ready;
+    m = side[s];
+    if (m.unacked() > 0 || m.acc.size() <= m.next_abs) return 0;
+    if (m.need_init_ack || m.answer_by >= 0) return 0;
+    if (buckets.exists(t))
+      foreach (buckets[t][i]) if (buckets[t][i].side == s && buckets[t][i].kind == EV_TX) return 0;
+    ready = m.whole_at[m.next_abs] + 1;
+    if (m.last_start + 2 > ready) ready = m.last_start + 2;
+    if (m.active_since + 1 > ready) ready = m.active_since + 1;
+    return ready == t - 1 || ready == t;
   endfunction
 
   // An INIT_ACK still owed is dropped, so the flits after link-up need not
-  // follow one
-  function void retrain_entry(int s, longint t);
+  // follow one. A new flit muted by the fall keeps its number and is
+  // unacked until it leaves.
+  function void retrain_entry(int s, longint t, bit fall);
     fl_side m;
     m = side[s];
+    if (fall && muted_at(s, t)) begin
+      m.muted_abs = m.next_abs;
+      if (trace) $display("[%0d] model: %s flit %0d muted by the fall", t, names[s], m.next_abs % 1024);
+    end
     m.need_init_ack = 0;
-    if (m.unacked() > 0) begin
+    if (m.unacked() > 0 || bound_unseen(s, t)) begin
       if (m.retrains + 1 > m.limit) begin
         enter_failed(s, t);
         return;
@@ -349,11 +392,12 @@ class fl_model;
         // and the go-back binds it again, so REPLAYED may count it once more
         if (m.state == LK_ACTIVE) begin
           m.slack_hi[PAL_FL_CNT_REPLAYED]++;
-          retrain_entry(s, t);
+          retrain_entry(s, t, 1);
         end else if (m.state == LK_INIT) m.state = LK_DOWN;
       end else if (m.state == LK_RETRAIN) begin
         // Link-up: back to ACTIVE with an uncounted go-back
         m.state = LK_ACTIVE;
+        m.active_since = t;
         go_back(s, t, 0);
       end
     end

@@ -254,6 +254,7 @@ function void fl_model::init_rx(int s, hdr_t h, longint t);
     if (h.echo == m.tag) begin
       void'(m.learn_peer(h.tag, t));
       m.state = LK_ACTIVE;
+      m.active_since = t;
       m.rt_count = 0;
       if (!h.seq[0]) owe_answer(s, t);
       if (trace) $display("[%0d] model: %s enters ACTIVE", t, names[s]);

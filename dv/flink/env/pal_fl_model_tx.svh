@@ -50,6 +50,7 @@ function void fl_model::whole_flit(int s, payload_t p, longint t);
   m.frame_open = 0;
   if (m.frame_flushed) return;
   m.acc.push_back(p);
+  m.whole_at.push_back(t);
 endfunction
 
 function void fl_model::bad_frame(int s, longint t);
@@ -71,6 +72,7 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
   m = side[s];
   rx = m;
   h = flit_hdr(f);
+  m.last_start = start;
   grace = start - m.flush_cycle <= FLUSH_GRACE;
   // The first beat leaves two cycles after the boundary, so a flit that
   // starts up to two cycles after the block left ACTIVE was bound in ACTIVE
@@ -189,6 +191,7 @@ function void fl_model::tx_flit(int s, flit_t f, longint start, longint t);
         fail(s, $sformatf("flit %0d numbered %0d past the oldest unacked", h.seq, a - m.oldest_abs
              ));
       m.next_abs++;
+      if (m.muted_abs == a) m.muted_abs = -1;
     end else if (a < m.next_abs && a >= m.next_abs - PAL_FL_WINDOW_MAX) begin
       m.cnt[PAL_FL_CNT_REPLAYED]++;
       m.replay_due.delete(a);
@@ -251,7 +254,8 @@ function bit [31:0] fl_model::reg_value(int s, bit [11:0] addr);
     PAL_FL_REG_RETRAIN_LIMIT: return m.limit;
     PAL_FL_REG_RETRAIN_TIMEOUT: return m.timeout;
     PAL_FL_REG_TAGS: return {m.peer_valid, 5'd0, m.peer, 6'd0, m.tag};
-    PAL_FL_REG_TX_SEQ: return {6'd0, m.next_abs[9:0], 6'd0, m.oldest_abs[9:0]};
+    PAL_FL_REG_TX_SEQ:
+    return {6'd0, 10'(m.next_abs + (m.muted_abs >= 0 ? 1 : 0)), 6'd0, m.oldest_abs[9:0]};
     PAL_FL_REG_RX_SEQ: return {6'd0, m.d_abs[9:0], 6'd0, m.e_abs[9:0]};
     default: return 0;
   endcase

@@ -72,7 +72,11 @@ class fl_side;
 
   // Sender
   payload_t acc[$];
+  longint whole_at[$];
   longint next_abs;
+  longint muted_abs;
+  longint last_start;
+  longint active_since;
   longint oldest_abs;
   bit [9:0] last_ack_sent;
   longint ack_since;
@@ -131,7 +135,9 @@ class fl_side;
 
   function void reset_seq();
     acc.delete();
+    whole_at.delete();
     next_abs   = 0;
+    muted_abs  = -1;
     oldest_abs = 0;
     oldest_cycle.delete();
     oldest_value.delete();
@@ -178,6 +184,8 @@ class fl_side;
     last_goback = -1;
     need_init_ack = 0;
     expiry_cycle = -100;
+    last_start = -100;
+    active_since = -100;
     reset_regs();
     reset_seq();
     for (int i = 0; i < PAL_FL_COUNTERS; i++) begin
@@ -221,8 +229,9 @@ class fl_side;
     ack_since = start - 2;
   endfunction
 
+  // A new flit that a link fall muted is unacked, though it never left
   function longint unacked();
-    return next_abs - oldest_abs;
+    return next_abs - oldest_abs + (muted_abs >= 0 ? 1 : 0);
   endfunction
 
   // The oldest unacked number as it was at a past cycle
