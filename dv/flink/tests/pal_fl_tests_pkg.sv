@@ -15,6 +15,7 @@ package pal_fl_tests_pkg;
   `include "pal_fl_linkup_tests.svh"
   `include "pal_fl_fall_tests.svh"
   `include "pal_fl_flush_tests.svh"
+  `include "pal_fl_bind_tests.svh"
 
   function automatic fl_test fl_make_test(string name, fl_env env);
     case (name)
@@ -173,6 +174,10 @@ package pal_fl_tests_pkg;
       end
       "retrain_flush_sweep": begin
         fl_test_retrain_flush_sweep t = new(env, name);
+        return t;
+      end
+      "retrain_at_bind": begin
+        fl_test_retrain_at_bind t = new(env, name);
         return t;
       end
       "random": begin
