@@ -179,6 +179,21 @@ link state after the flush, so after CTRL.REINIT the block in INIT records
 the peer tag and owes an INIT_ACK. A frame whose first beat is taken in the
 flush cycle is taken as the first of the new session.
 
+A data flit is transmitted from the boundary that binds it, two cycles
+before its first beat, but the model sees it only when that beat leaves.
+At an entry to RETRAIN it therefore also counts as unacked a data flit
+whose first beat leaves up to two cycles after the entry edge, unless it
+was bound before a flush. A flit that a fall mutes never leaves, so the
+model places its boundary. With nothing transmitted unacked no replay
+waits, and a new flit is taken as bound at the first edge after its last
+upper beat, in ACTIVE and at least four cycles after the last boundary
+seen on the wire, unless an INIT or INIT_ACK is owed. When that edge is
+the one that samples the fall or the one before, the flit counts as
+unacked at the entry, keeps its number in TX_SEQ.NEXT and leaves with
+the go-back as a new flit. A control flit muted in the cycle before the
+fall would hold such a flit back, and the model cannot see it, so it
+assumes there was none.
+
 An INIT or INIT_ACK that passes in the cycle of a fall of ``phy_link_up``
 is ignored in INIT and ACTIVE, because the retrain wins. A CTRL.RETRAIN
 write is applied after the flits that pass in its cycle, so their acks
@@ -479,6 +494,33 @@ Tests
        nothing unacked. The test reports every trial and a table per
        offset, and fails on any mismatch or when an offset is never
        reached.
+   * - ``retrain_at_bind``
+     - A 10-cycle channel, RETRAIN_THRESH at 255, REPLAY_TIMER at 60,000
+       and REFRESH at 50,000, and B sends no data. The cycles from A's
+       first upper beat to its first PHY beat are measured three times on
+       an idle link and must agree. They are 6, which places the boundary
+       B that binds a flit 4 cycles after its first upper beat. From an
+       idle ACTIVE with everything acked, A then takes one data flit and
+       its ``phy_link_up`` falls for 40 cycles, first sampled low at one
+       edge from the one before the first upper beat to B + 4. Each edge
+       runs once at RETRAIN_LIMIT 255 and once at 0, in random order (20
+       trials). TX_SEQ, STATUS, IRQ_STATUS and the RETRAIN counter are
+       read 10 cycles after the fall. TX_SEQ must show the flit bound
+       exactly when the fall is sampled at B or later. A bound flit was
+       transmitted at the entry (Transmit sequence rules and PHY), so A
+       must show RETRAIN with STATUS.RETRAINS 1 at RETRAIN_LIMIT 255, and
+       FAILED with IRQ_STATUS.FAILED set and no RETRAIN count at 0
+       (Retrain). With no flit bound, A must show RETRAIN with RETRAINS 0
+       at both limits. ``phy_retrain_req`` must stay low, and the model
+       must give the same state, count and interrupt. After a retrain the
+       flit must reach B once and be delivered, A must send no other data
+       flit, B no NAK, REPLAYED must grow by one only when the flit's first
+       beat had left, and both blocks must end ACTIVE with A's RETRAINS 0.
+       A leaves FAILED by CTRL.REINIT. When A and the model disagree on
+       the link state, both blocks are restarted before the next trial.
+       The test fails unless each limit has a trial at B with the flit
+       bound and none of its beats sent and a trial with no flit bound.
+       On seeds 1 to 3.
    * - ``flunit-lnk``, flush then retrain
      - Cases of the link control unit test, on its own bench. A new-peer
        INIT passes at V with six flits unacked, and ``phy_link_up`` is low
@@ -653,10 +695,11 @@ above. A reset of one block in mid-traffic ran on the netlist only as
 What was run
 ------------
 
-On the RTL in this tree, ``make flink-test`` passed all 84 runs of the
-flit link: every unit test on its seeds, the top-level tests on seed 1,
-``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
-cover points reached are given in the coverage guide.
+On the RTL in this tree, ``make flink-test`` passed 84 of its 87 runs of
+the flit link: every unit test on its seeds, the top-level tests on seed
+1, ``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
+three runs of ``retrain_at_bind`` fail as a listed known issue (below).
+The cover points reached are given in the coverage guide.
 
 On the RTL in this tree, ``retrain_after_flush``, ``retrain_flush_sweep``
 and ``flunit-lnk`` pass on seeds 1 to 3 under the simulator. On the RTL
@@ -683,6 +726,19 @@ its 17 trials: after each of the eight falls that mute the control flit,
 B's first flit after link-up left 201 cycles after link-up, with REFRESH,
 and after each of the four falls before the boundary it left 21 cycles
 after link-up, later than its bound.
+
+On the RTL in this tree, ``retrain_at_bind`` fails on seeds 1 to 3 under
+the simulator, in its two trials at B and in no other. At RETRAIN_LIMIT
+255, STATUS.RETRAINS reads 0 with the flit unacked (TX_SEQ 0x00050004
+on seed 1). At RETRAIN_LIMIT 0, A enters RETRAIN instead of FAILED,
+leaves IRQ_STATUS.FAILED clear and counts one RETRAIN. From B + 1 on
+the flit is counted as the specification says. The test is listed in
+``KNOWN_FAIL`` in ``flink.mk``, which accepts only failures of the
+trials at B. Under Verilator, ``make flink-coverage-retrain_at_bind``
+stops each of seeds 1 to 3 at its first trial at B, with the values
+above. ``make flink-coverage`` keeps the first seed of a listed test and
+requires it to pass, so it fails on this test. A seed takes about 2
+seconds of wall time.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each, and every seed meets the target. Over seeds 1
