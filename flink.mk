@@ -35,13 +35,6 @@ FL_TOP_TESTS := smoke fl_random_init regs goodput correctable uncorrectable late
                 retrain_ack_request retrain_after_flush retrain_flush_sweep retrain_at_bind random
 FL_SEEDS_random ?= 1 2 3 4
 FL_SEEDS_retrain_at_bind ?= 1 2 3
-
-# Known issue: link control counts a flit taken at a boundary as unacked
-# only from the next cycle, so retrain_at_bind may fail only in its trials
-# at that boundary
-KNOWN_FAIL += fltop-retrain_at_bind
-KNOWN_KINDS_fltop-retrain_at_bind := failures of: retrain$$
-KNOWN_ERRORS_fltop-retrain_at_bind := side A: fall at B, RETRAIN_LIMIT (0|255): |: test retrain_at_bind failed$$
 FL_SEEDS_uncorrectable ?= 1 2 3 4 5 6 7 8
 
 FL_TEST_RUNS := $(foreach t,$(FL_TESTS),$(foreach s,$(call fl_seeds_of,$(t)),flunit-$(t)-$(s))) \

@@ -710,11 +710,11 @@ above. A reset of one block in mid-traffic ran on the netlist only as
 What was run
 ------------
 
-On the RTL in this tree, ``make flink-test`` passed 84 of its 87 runs of
-the flit link: every unit test on its seeds, the top-level tests on seed
-1, ``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. The
-three runs of ``retrain_at_bind`` fail as a listed known issue (below).
-The cover points reached are given in the coverage guide.
+On the RTL in this tree, ``make flink-test`` passed all 87 runs of the
+flit link: every unit test on its seeds, the top-level tests on seed 1,
+``retrain_at_bind`` on seeds 1 to 3, ``uncorrectable`` on seeds 1 to 8
+and ``random`` on seeds 1 to 4. The cover points reached are given in
+the coverage guide.
 
 On the RTL in this tree, ``retrain_after_flush``, ``retrain_flush_sweep``
 and ``flunit-lnk`` pass on seeds 1 to 3 under the simulator. On the RTL
@@ -750,18 +750,15 @@ B's first flit after link-up left 201 cycles after link-up, with REFRESH,
 and after each of the four falls before the boundary it left 21 cycles
 after link-up, later than its bound.
 
-On the RTL in this tree, ``retrain_at_bind`` fails on seeds 1 to 3 under
-the simulator, in its two trials at B and in no other. At RETRAIN_LIMIT
-255, STATUS.RETRAINS reads 0 with the flit unacked (TX_SEQ 0x00050004
-on seed 1). At RETRAIN_LIMIT 0, A enters RETRAIN instead of FAILED,
-leaves IRQ_STATUS.FAILED clear and counts one RETRAIN. From B + 1 on
-the flit is counted as the specification says. The test is listed in
-``KNOWN_FAIL`` in ``flink.mk``, which accepts only failures of the
-trials at B. Under Verilator, ``make flink-coverage-retrain_at_bind``
-stops each of seeds 1 to 3 at its first trial at B, with the values
-above. ``make flink-coverage`` keeps the first seed of a listed test and
-requires it to pass, so it fails on this test. A seed takes about 2
-seconds of wall time.
+On the RTL in this tree, ``retrain_at_bind`` passes on seeds 1 to 3,
+under the simulator and under Verilator (``make
+flink-coverage-retrain_at_bind``). On the RTL before link control counted
+a flit taken at the edge of a retrain start, with the same testbench, it
+fails on seeds 1 to 3 in its two trials at B and in no other. At
+RETRAIN_LIMIT 255, STATUS.RETRAINS reads 0 with the flit unacked (TX_SEQ
+0x00050004 on seed 1). At RETRAIN_LIMIT 0, A enters RETRAIN instead of
+FAILED, leaves IRQ_STATUS.FAILED clear and counts one RETRAIN. A seed
+takes about 2 seconds of wall time.
 
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each, and every seed meets the target. Over seeds 1
