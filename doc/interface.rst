@@ -878,7 +878,8 @@ is given under PHY. On entry to RETRAIN:
 When the retrain starts with a fall of ``phy_link_up``, the replay pointer
 moves to ``oldest`` already in the cycle of the fall, and the flits in the
 transmit pipeline are dropped (PHY above). A flit committed in that cycle
-is among the flits replayed.
+is among the flits replayed and is unacked on entry. No data flit takes a
+sequence number in RETRAIN or FAILED.
 
 When ``phy_link_up`` rises, the bridge returns to ACTIVE. The receiver
 clears its NAK state and keeps its expected number, the replay timer
