@@ -15,7 +15,7 @@ coverage_off -file "rtl/common/pal_ffs.v" -lines 13-24
 // The default arm of the link state case. The state register only takes
 // the five named codes, so the arm for the three unused codes cannot be
 // reached.
-coverage_off -file "rtl/lnk/pal_lnk.v" -lines 317
+coverage_off -file "rtl/lnk/pal_lnk.v" -lines 325
 
 // Constant functions of the flit link's parity slice, evaluated for the
 // localparam masks while the design is elaborated and never at run time.

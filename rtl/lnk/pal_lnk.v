@@ -27,6 +27,7 @@ module pal_lnk (
     rp_flush_busy,
     pk_ctrl_done,
     pk_tx_idle,
+    pk_commit_valid,
     rc_crc_err,
     rc_seq_err,
     rc_hdr_err,
@@ -107,6 +108,7 @@ module pal_lnk (
   input wire rp_flush_busy;
   input wire pk_ctrl_done;
   input wire pk_tx_idle;
+  input wire pk_commit_valid;
 
   // Counter events
   input wire rc_crc_err;
@@ -230,6 +232,7 @@ module pal_lnk (
   wire                  reinit_now;
   wire                  retrain_trigger;
   wire                  retrain_wanted;
+  wire                  unacked_now;
   wire [PAL_THRESH_W:0] retrain_count_inc;
   wire                  retrain_over_limit;
 
@@ -239,7 +242,12 @@ module pal_lnk (
   assign retrain_trigger = (rp_retrain_req && retrain_armed) || sw_retrain || !phy_link_up;
   assign retrain_wanted = retrain_pending || retrain_trigger;
   assign retrain_count_inc = {1'b0, retrain_count} + 1'b1;
-  assign retrain_over_limit = rp_unacked && (retrain_count_inc > {1'b0, cfg_retrain_limit});
+
+  // Count a data flit committed in this cycle as unacked. The replay
+  // controller shows it only from the next cycle, and a link fall can
+  // enter RETRAIN or FAILED at the edge that ends this one.
+  assign unacked_now = rp_unacked || pk_commit_valid;
+  assign retrain_over_limit = unacked_now && (retrain_count_inc > {1'b0, cfg_retrain_limit});
 
   always @(*) begin
     state_next = lk_state;
@@ -493,7 +501,7 @@ module pal_lnk (
       else if (lk_state == PAL_LK_RETRAIN) retrain_timer <= retrain_timer + 1'b1;
 
       // Count retrains without ack progress
-      if (rp_ack_progress || !rp_unacked || flush_now) retrain_count <= {PAL_THRESH_W{1'b0}};
+      if (rp_ack_progress || !unacked_now || flush_now) retrain_count <= {PAL_THRESH_W{1'b0}};
       else if (go_retrain && retrain_count != COUNT_MAX)
         retrain_count <= retrain_count_inc[PAL_THRESH_W-1:0];
 

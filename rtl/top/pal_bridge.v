@@ -441,6 +441,7 @@ module pal_bridge (
         .rp_flush_busy(rp_flush_busy),
         .pk_ctrl_done(pk_ctrl_done),
         .pk_tx_idle(pk_tx_idle),
+        .pk_commit_valid(pk_commit_valid),
         .rc_crc_err(rc_crc_err),
         .rc_seq_err(rc_seq_err),
         .rc_hdr_err(rc_hdr_err),
