@@ -53,6 +53,7 @@ module tb;
   logic        rp_flush_busy   [2];
   logic        ctrl_done       [2];
   logic        tx_idle         [2];
+  logic        commit          [2];
   logic [14:0] events          [2];
   logic [ 2:0] lost_cnt        [2];
   wire  [ 2:0] state           [2];
@@ -107,6 +108,7 @@ module tb;
         .rp_flush_busy       (rp_flush_busy[s]),
         .pk_ctrl_done        (ctrl_done[s]),
         .pk_tx_idle          (tx_idle[s]),
+        .pk_commit_valid     (commit[s]),
         .rc_crc_err          (events[s][0]),
         .rc_seq_err          (events[s][1]),
         .rc_hdr_err          (events[s][2]),
@@ -645,6 +647,119 @@ module tb;
     wait_cycles(10);
   endtask
 
+  // Retrains of side A started in the cycle of a data flit commit
+  localparam int START_FALL = 0;
+  localparam int START_WRITE = 1;
+  localparam int START_REPLAY = 2;
+  string start_name[3] = '{"link fall", "CTRL.RETRAIN", "replay request"};
+
+  bit request_seen = 0;
+
+  always @(posedge clk) begin
+    if (retrain_req[0]) request_seen <= 1;
+  end
+
+  // Start a retrain of side A in the cycle in which the packer commits a
+  // data flit, with nothing else unacked, and check the entry 10 cycles
+  // later. The flit counts as unacked, so RETRAINS grows to 1 within the
+  // limit and a limit of 0 fails the link.
+  task automatic retrain_at_commit(input int start, input int limit);
+    logic [31:0] status;
+    logic [31:0] irq_status;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    string what;
+    bit in_limit;
+    what = $sformatf("%s with a commit, RETRAIN_LIMIT %0d", start_name[start], limit);
+    in_limit = limit != 0;
+    $display("lnk: %s", what);
+
+    // Idle link, nothing unacked
+    write_reg(0, 12'h028, limit);
+    write_reg(0, 12'h008, 5'b11111);
+    read_reg(0, 12'h220, count_before);
+    read_reg(0, 12'h004, status);
+    check(state[0] == ACTIVE && tx_en[0] && !rp_unacked[0] && status[23:16] == 0, $sformatf(
+          "%s: STATUS %08h before the commit", what, status));
+    request_seen = 0;
+
+    // Commit and start in one cycle. A CTRL.RETRAIN write takes effect in
+    // the cycle after its access phase, where write_reg returns.
+    case (start)
+      START_FALL: begin
+        link_up[0] = 0;
+        link_up[1] = 0;
+      end
+      START_WRITE: write_reg(0, 12'h000, 2);
+      default: rp_retrain_req[0] = 1;
+    endcase
+    commit[0]  = 1;
+    tx_idle[0] = 0;
+    #1;
+    check(side[0].u_dut.retrain_trigger, $sformatf("%s: no retrain trigger in the commit cycle",
+                                                   what));
+
+    // The replay controller shows the flit as unacked from the next cycle
+    wait_cycles(1);
+    commit[0] = 0;
+    rp_unacked[0] = 1;
+    wait_cycles(3);
+    tx_idle[0] = 1;
+    wait_cycles(6);
+    if (start == START_REPLAY) rp_retrain_req[0] = 0;
+
+    read_reg(0, 12'h004, status);
+    read_reg(0, 12'h008, irq_status);
+    read_reg(0, 12'h220, count_after);
+    if (in_limit) begin
+      check(status[2:0] == RETRAIN && status[23:16] == 1, $sformatf(
+            "%s: STATUS %08h, expected RETRAIN and RETRAINS 1", what, status));
+      check(!irq_status[0], $sformatf("%s: IRQ_STATUS.FAILED set", what));
+      check(count_after == count_before + 1, $sformatf(
+            "%s: RETRAIN counter %0d to %0d, expected one more", what, count_before, count_after));
+      if (start == START_FALL)
+        check(!request_seen, $sformatf("%s: phy_retrain_req raised after a fall", what));
+      else check(request_seen, $sformatf("%s: no phy_retrain_req", what));
+    end else begin
+      check(status[2:0] == FAILED && status[23:16] == 0, $sformatf(
+            "%s: STATUS %08h, expected FAILED and RETRAINS 0", what, status));
+      check(irq_status[0], $sformatf("%s: IRQ_STATUS.FAILED clear", what));
+      check(count_after == count_before, $sformatf(
+            "%s: RETRAIN counter %0d to %0d, expected no count", what, count_before, count_after));
+      check(!request_seen, $sformatf("%s: phy_retrain_req raised on the way to FAILED", what));
+    end
+
+    // Finish the retrain, or re-init out of FAILED, and leave nothing unacked
+    if (start == START_FALL) begin
+      wait_cycles(30);
+      link_up[0] = 1;
+      link_up[1] = 1;
+    end else if (in_limit) begin
+      phy_retrain(0, 10);
+    end
+    if (in_limit) begin
+      wait_state(0, ACTIVE, 20, {"relink after ", what});
+      wait_state(1, ACTIVE, 20, {"far end relink after ", what});
+      read_reg(0, 12'h004, status);
+      check(status[23:16] == 1, $sformatf("%s: RETRAINS %0d after link-up, expected 1", what,
+                                          status[23:16]));
+      rp_unacked[0] = 0;
+      rp_ack_progress[0] = 1;
+      wait_cycles(1);
+      rp_ack_progress[0] = 0;
+    end else begin
+      rp_unacked[0] = 0;
+      write_reg(0, 12'h000, 1);
+      wait_state(0, ACTIVE, 400, {"re-init after ", what});
+      wait_state(1, ACTIVE, 400, {"far end after ", what});
+      wait_cycles(60);
+      expect_session({"after ", what});
+    end
+    read_reg(0, 12'h004, status);
+    check(status[23:16] == 0, $sformatf("%s: RETRAINS %0d at the end, expected 0", what,
+                                        status[23:16]));
+  endtask
+
   initial begin
     logic [31:0] value;
     logic [31:0] value_b;
@@ -666,6 +781,7 @@ module tb;
       rp_ack_progress[s] = 0;
       rp_flush_busy[s] = 0;
       tx_idle[s] = 1;
+      commit[s] = 0;
       events[s] = 0;
       lost_cnt[s] = 0;
       init_valid[s] = 0;
@@ -1026,6 +1142,12 @@ module tb;
     wait_state(1, ACTIVE, 400, "far end after re-init from FAILED");
     wait_cycles(60);
     expect_session("after FAILED");
+
+    for (int start = START_FALL; start <= START_REPLAY; start++) begin
+      retrain_at_commit(start, 255);
+      retrain_at_commit(start, 0);
+    end
+    write_reg(0, 12'h028, 2);
 
     $display("lnk: retrain time-out");
     write_reg(0, 12'h02C, 300);
