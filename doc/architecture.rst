@@ -525,6 +525,14 @@ Packer, coalescer (``pal_coal``) and link control
      - The requested INIT or INIT_ACK flit was committed (pulse); no flit is
        on the wire or in the packer pipeline. A replayed flit that waits in
        the hold for link-up counts as idle, so a new retrain can start.
+   * - ``pk_commit_valid``
+     - The pulse that the replay controller takes as a new data flit. Link
+       control counts that flit as unacked in this cycle, because
+       ``rp_unacked`` shows it only from the next one. A link fall sampled
+       at the edge that ends the cycle therefore counts the flit in
+       RETRAINS and against RETRAIN_LIMIT. A requested retrain cannot
+       enter at that edge, because ``lk_tx_en`` is low for two cycles
+       before it.
    * - ``pk_flit_sent``, ``pk_nak_sent``, ``pk_lost``
      - Counter events: a flit left, a flit carrying the NAK flag left, a
        cell was discarded by a flush.

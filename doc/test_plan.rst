@@ -778,6 +778,57 @@ enter ACTIVE with the tag of the flit as its peer tag.
      - FAILED ignores the INIT: one flush, TAGS.OWN grows by one,
        PEER_VALID is 0, and A's next flit is INIT(own).
 
+Retrain entry cases of the link control unit test
+-------------------------------------------------
+
+``make unit-lnk`` also starts retrains of bridge A in the cycle in which
+the packer commits a data flit, with nothing else unacked. The testbench
+drives ``pk_commit_valid`` high for that cycle and raises ``rp_unacked``
+from the next one, as the replay controller does, and checks that the
+start fell in the commit cycle. Each start runs at RETRAIN_LIMIT 255 and
+at 0, and STATUS, IRQ_STATUS and the RETRAIN counter are read 10 cycles
+after the commit. Within the limit, STATUS.RETRAINS must still read 1
+after link-up and return to 0 on ack progress. After FAILED, a write of
+CTRL.REINIT must bring both bridges back to one session.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - Link fall, RETRAIN_LIMIT 255
+     - ``phy_link_up`` falls at both ends in the commit cycle and rises
+       about 50 cycles later.
+     - STATE RETRAIN, RETRAINS 1, IRQ_STATUS.FAILED clear, the RETRAIN
+       counter one higher, and ``phy_retrain_req`` never raised.
+   * - Link fall, RETRAIN_LIMIT 0
+     - As above.
+     - STATE FAILED, RETRAINS 0, IRQ_STATUS.FAILED set, the RETRAIN
+       counter unchanged, and ``phy_retrain_req`` never raised.
+   * - CTRL.RETRAIN, RETRAIN_LIMIT 255
+     - The write takes effect in the commit cycle. ``pk_tx_idle`` is low
+       for four cycles from the commit.
+     - STATE RETRAIN, RETRAINS 1, IRQ_STATUS.FAILED clear, the RETRAIN
+       counter one higher, and ``phy_retrain_req`` raised.
+   * - CTRL.RETRAIN, RETRAIN_LIMIT 0
+     - As above.
+     - STATE FAILED, RETRAINS 0, IRQ_STATUS.FAILED set, the RETRAIN
+       counter unchanged, and ``phy_retrain_req`` never raised.
+   * - Replay request, RETRAIN_LIMIT 255
+     - ``rp_retrain_req`` rises in the commit cycle and falls 10 cycles
+       later. ``pk_tx_idle`` as above.
+     - As for CTRL.RETRAIN at 255.
+   * - Replay request, RETRAIN_LIMIT 0
+     - As above.
+     - As for CTRL.RETRAIN at 0.
+
+A requested retrain waits two cycles with ``lk_tx_en`` low before it
+enters RETRAIN, so the flit committed with the request already shows in
+``rp_unacked`` at the entry. Only the link fall enters at the edge that
+ends the commit cycle.
+
 Cover points
 ------------
 
