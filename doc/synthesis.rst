@@ -300,8 +300,8 @@ reset of the ``phy_retrain_req`` register had been removed. Every cycle
 after the release was then counted as a failure, and the top-level test
 failed as well.
 
-Gate-level results on the netlist of the RTL in this tree (146,876 cells,
-26,064 registers, 33 macros), seed 1:
+Gate-level results on the netlist of the RTL in this tree (148,126 cells,
+26,311 registers, 33 macros), seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -358,24 +358,24 @@ Synthesis, full design (``make synth``):
    * - Figure
      - Value
    * - Worst slack
-     - 120
+     - 75
    * - Worst path slack before buffering
-     - -216.7
+     - -140.6
    * - Total negative slack before buffering
-     - -1,265.4
+     - -645.2
    * - Cells
-     - 147,423
+     - 148,126
    * - Registers
      - 26,311
    * - Cell area
-     - 89,308.1
+     - 89,344.5
    * - Macros
      - 24 ``fakeram7_256x256``, 9 ``fakeregfile_128x64``
    * - Result
      - PASS
 
-Before buffering, paths of the replay controller and the admission unit
-miss the clock:
+Before buffering, paths of the replay controller, the admission unit and
+the receive buffer miss the clock:
 
 .. list-table::
    :header-rows: 1
@@ -383,23 +383,26 @@ miss the clock:
 
    * - Slack
      - Path
-   * - -216.7
+   * - -140.6
      - From the replay controller's next sequence number
        (``u_rpl.next_seq``) through the window check and the packer's
        choice at a boundary to the register that qualifies the packer's
-       take (``u_rpl.take_ok_s1``), 33 cells deep
-   * - -75.3
-     - From the admission skid buffer's output (``u_adm.u_skid``) to the
-       candidate rows of a cell-store bitmap (``u_adm.u_store``), 30
-       cells deep
-   * - -55.1
+       take (``u_rpl.take_ok_s1``), 31 cells deep
+   * - -30.6
      - Within the list lengths of the transmit cell queue
-       (``u_adm.u_queue.list_len``), 32 cells deep
+       (``u_adm.u_queue.list_len``), 38 cells deep
+   * - -26.3
+     - From the admission accounting's frees (``u_adm.u_acct.frees``) to
+       its free pool (``u_adm.u_acct.free_pool``), 38 cells deep
+   * - -17.8
+     - Within the list lengths of the receive cell queue
+       (``u_rxbuf.u_queue.list_len``), 37 cells deep
 
-On the layout estimate the worst path runs within the list lengths of the
-transmit cell queue (``u_adm.u_queue.list_len``). The margin of 120 ps on
-the estimate misses the aim of 125 ps (5% of the period). The figures move
-by a hundred ps or more between runs on nearly the same RTL, because synthesis
+On the layout estimate the worst path runs from the head-cache counts to
+the list lengths of the transmit cell queue (``u_adm.u_queue.cache_count``
+to ``u_adm.u_queue.list_len``). The margin of 75 ps on the estimate misses
+the aim of 125 ps (5% of the period). The figures move by a hundred ps
+or more between runs on nearly the same RTL, because synthesis
 restructures the design differently each time.
 
 Synthesis of each unit alone (``make synth-units``):
@@ -457,10 +460,10 @@ Synthesis of each unit alone (``make synth-units``):
      - 10
      - PASS
    * - lnk
-     - 554
-     - 435.4
-     - 6,086
-     - 935.4
+     - 519
+     - 384.1
+     - 5,966
+     - 930.5
      - 0
      - PASS
 
@@ -472,14 +475,18 @@ that qualifies the packer's take. In the full design, where the ports see
 their real neighbours, that path runs on through the packer's choice, as
 given above. ``adm``, ``rpl``, ``rxchk`` and ``rxbuf`` were synthesized
 alone before the last changes to the packer, the coalescer and link
-control, which left their RTL as it is.
+control, and ``pack`` and ``coal`` before the last change to link
+control. None of these changes touched their RTL. ``lnk`` was measured
+again with ``make synth-lnk``, and its worst path alone runs from
+``paddr`` to the register block's error flag (``u_regs.error_s1``).
 
 Layout of each unit, measured by ``make pnr-<unit> SYN_THREADS=2`` for
 each of the seven units, on the RTL in this tree and with the constraints
 and settings in ``syn/``. ``adm``, ``rpl``, ``rxchk`` and ``rxbuf`` were
 laid out before the last changes to the packer, the coalescer and link
-control, which left their RTL and the shared files as they are. Cells are
-the standard cells after layout, buffers and tap cells included.
+control, and ``pack`` and ``coal`` before the last change to link
+control. None of these changes touched their RTL or the shared files.
+Cells are the standard cells after layout, buffers and tap cells included.
 
 .. list-table::
    :header-rows: 1
@@ -527,10 +534,10 @@ the standard cells after layout, buffers and tap cells included.
      - 75,443.1
      - 40%
    * - lnk
-     - 7,691
-     - 1,041.8
+     - 7,655
+     - 1,041.7
      - 0
-     - 2,741.3
+     - 2,728.1
      - 40%
 
 The core utilization of each unit is set in ``syn/config.mk``. The
@@ -608,14 +615,14 @@ Slack of each check at each corner, the worst over every path of the unit:
      - 207.2
      - 93.0
    * - lnk
-     - 773.1
-     - 1,390.6
-     - 57.6
-     - 29.3
-     - 1,701.8
-     - 1,844.6
-     - 93.5
-     - 52.5
+     - 740.7
+     - 1,381.4
+     - 52.2
+     - 29.2
+     - 1,560.9
+     - 1,771.2
+     - 70.7
+     - 46.5
 
 Routing, the earliest change of an output to a neighbouring unit at the
 fast corner, and the proof:
@@ -673,16 +680,17 @@ fast corner, and the proof:
      - 13 min
      - PASS
    * - lnk
-     - 7,371 of 7,371
+     - 7,336 of 7,336
      - 0
-     - 115.6
+     - 118.9
      - Equal
-     - 2 min
+     - 1 min
      - PASS
 
 No unit has an antenna violation. The wall time is that of the make
-target, synthesis and the proof included. The admission unit was laid
-out alone and the others two at a time, on a shared machine.
+target, synthesis and the proof included. The admission unit and link
+control were laid out alone and the others two at a time, on a shared
+machine.
 
 What was not run: a layout of the full design in one piece, a layout at
 reduced size, an equivalence check of the full synthesized netlist, and DRC
