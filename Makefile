@@ -25,7 +25,7 @@ TOP_TESTS := smoke goodput latency errors retrain random reset_a reset_b \
              model_m3_dup_ack model_m4_late_ack goodput_one_class goodput_one_class_be \
              xoff_one_class rewinds_retrain credit_first_edge link_down_irq init_in_active \
              flush_ack_range reinit_in_flush coal_due fall_fields reinit_at_init \
-             admission_edges
+             admission_edges retrain_at_commit
 
 # Known issues: tests that fail for a reason listed in the README's known
 # issues, named kind-name (for example tmtop-port_rate). A failed run of

@@ -15,6 +15,7 @@ package pal_tests_pkg;
   `include "pal_tests_model.svh"
   `include "pal_tests_one_class.svh"
   `include "pal_tests_admission.svh"
+  `include "pal_tests_retrain_at_commit.svh"
 
   // Test by name, null when there is none
   function automatic pal_test_base pal_make_test(string name, pal_env env);
@@ -59,6 +60,7 @@ package pal_tests_pkg;
     pal_test_fall_fields fall_fields;
     pal_test_reinit_at_init reinit_at_init;
     pal_test_admission_edges admission_edges;
+    pal_test_retrain_at_commit retrain_at_commit;
     case (name)
       "smoke": begin
         smoke = new(name, env);
@@ -231,6 +233,10 @@ package pal_tests_pkg;
       "admission_edges": begin
         admission_edges = new(name, env);
         return admission_edges;
+      end
+      "retrain_at_commit": begin
+        retrain_at_commit = new(name, env);
+        return retrain_at_commit;
       end
       default: return null;
     endcase
