@@ -688,6 +688,29 @@ Tests
        ALPHA 7). CREDIT_ERR, BE_DROP and OVERSIZE at every rest, the beats
        without credit that wait, IRQ_STATUS.CREDIT_ERR, and the
        best-effort packets B delivers against those the rule admits.
+   * - ``retrain_at_commit``
+     - A idle and ACTIVE with every flit acked, REFRESH 65535 on both
+       bridges. A one-cell class 0 packet enters A, and ``phy_link_up``
+       falls at both ends so that it is first sampled at each edge from 2
+       before the cell's ingress edge to 2 after the edge of its flit's
+       first PHY beat, which a run without a fall measures first. The
+       link rises 40 cycles later. Three sweeps: RETRAIN_LIMIT 255 and
+       then 0 with RETRAIN_TIMEOUT 30, each trial ending in FAILED and a
+       CTRL.REINIT, and RETRAIN_LIMIT 255 with link-up.
+     - No ``phy_retrain_req``. Ten cycles after the fall, with the flit
+       unacked at the entry, RETRAINS reads 1 at RETRAIN_LIMIT 255, and at
+       RETRAIN_LIMIT 0 the bridge is FAILED with IRQ_STATUS.FAILED set and
+       RETRAIN unchanged. With nothing unacked, the bridge is in RETRAIN
+       with RETRAINS 0 at both limits. RETRAIN grows by one for every
+       retrain. The flit was unacked when its first beat was sent before
+       the fall. It was not when its cell entered at or after the fall, or
+       when the flush finds it without a number. The flush adds 0 or 1 to
+       LOST_CELLS, 1 when the first beat was sent, and sets
+       IRQ_STATUS.LOST exactly when it adds one, and B receives the cell
+       exactly when it was not lost. After link-up B receives it once.
+       Every sweep must hold falls of all three kinds, and each flush sweep
+       one that finds the flit numbered before its first beat. Trials that
+       the specification does not decide are reported and not judged.
 
 Egress cases of the receive buffer unit test
 --------------------------------------------
@@ -938,6 +961,17 @@ passes with one cycle to spare at COAL_BOUND 48.
 The latency test waits a random 200 to 349 cycles before each of its
 sixteen cells, so its worst case depends on the seed and the stimulus.
 
+``retrain_at_commit`` passed on seeds 1 to 3 in the simulator (``make
+top-retrain_at_commit SEEDS="1 2 3"``) and in the coverage build (``make
+coverage-retrain_at_commit SEEDS="1 2 3"``). The flit's first PHY beat
+comes 10 cycles after the ingress edge. In both flush sweeps the flush
+first finds the flit numbered when the fall is first sampled 5 edges
+after the ingress edge, and there the entry does not count it: RETRAINS
+reads 0 at RETRAIN_LIMIT 255, and at RETRAIN_LIMIT 0 the bridge retrains
+instead of entering FAILED. From 6 edges on the entry counts it. The
+result at 5 edges is right only if the flit took its number after the
+entry edge, which the test cannot tell.
+
 Every top-level test ran in Verilator in ``make coverage``
 (``doc/coverage.rst``). ``make gls-reset`` and ``make gls-test``
 (``smoke``) ran on the synthesized netlist, as the synthesis guide says.
@@ -1023,4 +1057,13 @@ or are not made:
   alike.
 * The crosses of ``cg_packets`` and ``cg_errors`` are reported and not
   required by any test.
+* The ports show no sequence number before a flit's first beat, and the
+  interface specification does not say whether a data flit can take its
+  number after the edge that enters RETRAIN. A flush after the retrain
+  shows whether the flit had a number by then, but not whether it took it
+  at the entry edge, where the entry must count it, or after it.
+  ``retrain_at_commit`` therefore reports such a trial without judging
+  the count. Its link-up sweep has no flush, so a trial in which the cell
+  had entered A and no beat had left is judged on state and delivery
+  alone.
 * Line and branch coverage is collected outside this testbench.
