@@ -133,7 +133,7 @@ entry a reason that a reviewer can check against the source.
      - 13 to 24
      - The constant function ``levels_for``, as above
    * - ``rtl/lnk/pal_lnk.v``
-     - 317
+     - 325
      - The ``default:`` arm of the link state case. The state register
        only takes the five named codes, so the arm for the three unused
        codes cannot be reached
@@ -254,7 +254,7 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
        multiply ``gf_mul`` in the same file runs in the encoder tail and
        the decoder and is counted.
    * - ``rtl/flink/lnk/pal_fl_lnk.v``
-     - 399
+     - 405
      - The ``default:`` arm of the link state case. The state register
        only takes the five named codes, so the arm for the three unused
        codes cannot be reached
