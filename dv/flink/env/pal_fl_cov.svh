@@ -43,6 +43,7 @@ typedef enum int {
   CP_RESET_FIRST_CYCLE,
   CP_CTRL_IN_ARRIVAL,
   CP_REG_UNDER_TRAFFIC,
+  CP_FLUSH_ACK_DROPPED,
   CP_COUNT
 } cp_e;
 
@@ -94,6 +95,7 @@ class fl_cov;
       bins CP_RESET_FIRST_CYCLE = {CP_RESET_FIRST_CYCLE};
       bins CP_CTRL_IN_ARRIVAL = {CP_CTRL_IN_ARRIVAL};
       bins CP_REG_UNDER_TRAFFIC = {CP_REG_UNDER_TRAFFIC};
+      bins CP_FLUSH_ACK_DROPPED = {CP_FLUSH_ACK_DROPPED};
     }
   endgroup
 

@@ -406,8 +406,6 @@ class fl_model;
     lost_rx = 0;
     foreach (m.store[k]) if (k >= m.d_abs) lost_rx++;
     m.cnt[PAL_FL_CNT_TX_LOST] += lost_tx;
-    m.slack_hi[PAL_FL_CNT_TX_LOST] += m.lost_slack;
-    m.lost_slack = 0;
     m.cnt[PAL_FL_CNT_RX_LOST] += lost_rx;
     if (lost_tx > 0) cov.hit(CP_LOST_TX);
     if (lost_rx > 0) cov.hit(CP_LOST_RX);

@@ -24,6 +24,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
   judge_t j;
   hdr_t h;
   bit unsure;
+  bit dropped;
   longint e_before;
   m = side[s];
   if (m.in_reset) return;
@@ -96,9 +97,18 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
   if (m.state != LK_ACTIVE) return;
   unsure = uncertain(s, last, t);
 
+  // Drop the ack and NAK when this cycle decides a flush. The transmit side
+  // would take them in the flush cycle, so the NAK is not counted and the
+  // flits the ack would release count in TX_LOST.
+  dropped = reinit_pending(s, t) || m.flush_decided == t;
+  if (dropped && fl_side::near(m.oldest_abs, h.ack + 10'd1) > m.oldest_abs)
+    cov.hit(CP_FLUSH_ACK_DROPPED);
+  if (dropped && trace)
+    $display("[%0d] model: %s drops ack %0d and NAK %0d for the flush", t, names[s], h.ack, h.nak);
+
   // Ack, then NAK
-  use_ack(s, h.ack, t, unsure);
-  if (h.nak == PAL_FL_NAK_SEL) begin
+  if (!dropped) use_ack(s, h.ack, t, unsure);
+  if (h.nak == PAL_FL_NAK_SEL && !dropped) begin
     longint f;
     m.last_snak_used = t;
     f = fl_side::near(m.oldest_abs, h.nak_first);
@@ -108,7 +118,7 @@ function void fl_model::rx_flit(int s, flit_t f, longint last, longint t);
     m.cnt[PAL_FL_CNT_SNAK_RCVD]++;
     if (unsure) m.slack_lo[PAL_FL_CNT_SNAK_RCVD]++;
   end
-  if (h.nak == PAL_FL_NAK_GOBACK) begin
+  if (h.nak == PAL_FL_NAK_GOBACK && !dropped) begin
     m.cnt[PAL_FL_CNT_GNAK_RCVD]++;
     if (unsure) m.slack_lo[PAL_FL_CNT_GNAK_RCVD]++;
     go_back(s, t, 1);
@@ -136,9 +146,6 @@ function void fl_model::use_ack(int s, bit [9:0] ack, longint t, bit unsure);
     return;
   end
   if (a <= m.oldest_abs) return;
-  // The specification does not say whether a flit that passes in the
-  // cycle of a re-init write is used, so its ack may be lost to the flush
-  if (reinit_pending(s, t)) m.lost_slack += a - m.oldest_abs;
   m.oldest_abs = a;
   if (!unsure) m.note_oldest(t);
   m.rewinds  = 0;

@@ -88,7 +88,6 @@ class fl_side;
   longint acc_at_flush;
   payload_t old_acc[$];
   range_t pre_flush;
-  longint lost_slack;
   longint old_next;
   longint flushes;
   longint replay_due[longint];
