@@ -174,10 +174,18 @@ delivery that started in the flush cycle is complete and not lost. The
 units restart their numbers in the cycle after the flush, so a flit that
 passes in the flush cycle or the next is judged against the ranges of the
 old session, and a data or control flit that passes in the flush cycle is
-dropped. An INIT or INIT_ACK that passes in the flush cycle is used by the
-link state after the flush, so after CTRL.REINIT the block in INIT records
-the peer tag and owes an INIT_ACK. A frame whose first beat is taken in the
-flush cycle is taken as the first of the new session.
+dropped. A data or control flit that passes in the cycle that decides the
+flush is used, but its ack and NAK are not, because the transmit side
+would take them in the flush cycle. Such a NAK counts in neither SNAK_RCVD
+nor GNAK_RCVD and starts no go-back, and the flits the ack would release
+count in TX_LOST. Only a CTRL.REINIT write in ACTIVE decides a flush in a
+cycle in which such a flit can pass, because the flush of a new peer
+session is decided by an INIT or INIT_ACK that passes in that cycle, and
+only one flit passes in a cycle. An INIT or INIT_ACK that passes in the
+flush cycle is used by the link state after the flush, so after
+CTRL.REINIT the block in INIT records the peer tag and owes an INIT_ACK. A
+frame whose first beat is taken in the flush cycle is taken as the first
+of the new session.
 
 An INIT or INIT_ACK that passes in the cycle of a fall of ``phy_link_up``
 is ignored in INIT and ACTIVE, because the retrain wins. A CTRL.RETRAIN
@@ -198,10 +206,7 @@ a slack and gives it when it reports a mismatch:
 * REPLAYED, one for each replayed flit bound just before a flush, and one
   at each fall of ``phy_link_up`` in ACTIVE, because a flit bound in the
   cycle of the fall or the next does not leave and is counted again when
-  the go-back binds it;
-* TX_LOST, by the flits that the ack of a flit passing in the cycle of a
-  CTRL.REINIT write would release, because the model applies that ack
-  and the block does not (interface specification, Collisions).
+  the go-back binds it.
 
 The model places a replay timer expiry within a few cycles, so when it
 predicts FAILED from the retrain limit it lets the block send and take
@@ -684,6 +689,12 @@ B's first flit after link-up left 201 cycles after link-up, with REFRESH,
 and after each of the four falls before the boundary it left 21 cycles
 after link-up, later than its bound.
 
+``retrain_flush_sweep`` and ``reinit_peer_init`` pass on seed 1 under
+the simulator and in ``make flink-coverage``, with TX_LOST exact at every
+flush. Under the simulator, a model that applies the ack of a flit
+passing in the cycle of a CTRL.REINIT write fails both on A's TX_LOST, by
+19 flits and by one.
+
 ``make flink-test`` runs ``uncorrectable`` on seeds 1 to 8, about 12
 seconds of wall time each, and every seed meets the target. Over seeds 1
 to 64, run once outside CI by setting ``FL_SEEDS_uncorrectable``, no seed
@@ -754,6 +765,19 @@ repository. Faults planted in copies of that stand-in (a wrong CRC bit, a
 missing DUP count, a replay from the wrong entry, a lost count one high, a
 skipped delivery and a window one too wide) were each caught by the test
 run against it.
+
+Limits of the testbench
+-----------------------
+
+No test puts a NAK, selective or go-back, in a flit that passes in the
+cycle that decides a flush. The model drops such a NAK uncounted, but no
+test checks the block against it, and the plan has no cover point for it.
+On the seeds of ``make flink-test`` only data flits pass in that cycle,
+18 in ``retrain_flush_sweep`` and one in ``reinit_peer_init``, each at
+A's CTRL.REINIT write and with an ack that would release one or two flits
+(``CP_FLUSH_ACK_DROPPED``). ``random`` writes CTRL.REINIT under channel
+faults, but on seeds 1 to 20 no data or control flit passed in the cycle
+of a write in ACTIVE. Seeds 5 to 20 were run once outside CI.
 
 Notes on the specification
 --------------------------
@@ -841,3 +865,7 @@ prints the points each test reached.
    * - ``CP_REG_UNDER_TRAFFIC``
      - A register written under traffic
      - ``random``
+   * - ``CP_FLUSH_ACK_DROPPED``
+     - A flit passes in the cycle of a CTRL.REINIT write in ACTIVE with an
+       ack that would release flits, and the ack is dropped for the flush
+     - ``retrain_flush_sweep``, ``reinit_peer_init``
