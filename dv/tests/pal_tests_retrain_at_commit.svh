@@ -9,14 +9,6 @@ typedef enum int {
   PLACE_ON_WIRE
 } fall_place_e;
 
-// Whether the flit held a sequence number at the entry to RETRAIN, as far
-// as the ports and the flush after the trial show it
-typedef enum int {
-  NUMBER_NO,
-  NUMBER_YES,
-  NUMBER_OPEN
-} entry_number_e;
-
 // One fall and what bridge A showed
 class pal_fall_trial;
   string label;
@@ -24,7 +16,8 @@ class pal_fall_trial;
   longint ingress;
   longint fall;
   fall_place_e place;
-  entry_number_e number;
+  bit numbered;
+  string number_basis;
   int state;
   int retrains;
   bit failed_irq;
@@ -49,12 +42,8 @@ class pal_fall_trial;
         offset < 0 ? "" : "+", offset, ingress, fall, where, state, retrains, failed_irq,
         retrain_count, request);
     if (lost >= 0) text = {text, $sformatf(", LOST_CELLS +%0d after the re-init", lost)};
-    text = {text, $sformatf(", cells at B %0d", delivered)};
-    case (number)
-      NUMBER_NO: text = {text, ", no number at entry"};
-      NUMBER_YES: text = {text, ", numbered at entry"};
-      default: text = {text, ", number at entry not decided"};
-    endcase
+    text = {text, $sformatf(", cells at B %0d, %s at entry (%s)", delivered,
+                            numbered ? "numbered" : "no number", number_basis)};
     return text;
   endfunction
 endclass
@@ -76,7 +65,8 @@ class pal_test_retrain_at_commit extends pal_test_base;
   bit request_seen;
   string pass_label;
   pal_fall_trial trials[$];
-  int open_trials;
+  int number_edge;
+  bit edge_known;
 
   function new(string name, pal_env env);
     super.new(name, env);
@@ -173,15 +163,31 @@ class pal_test_retrain_at_commit extends pal_test_base;
                        latency));
   endtask
 
-  // Decide what the trial shows, then hold the bridge to it
-  function void judge(pal_fall_trial trial, int limit, bit flush);
+  // Decide whether the flit was numbered at the entry, then hold the bridge
+  // to it
+  function void judge(pal_fall_trial trial, int limit, bit flush, int latency);
     bit failed_now;
+
+    // Take the number at entry from the place, the flush or the flush sweeps' edge
     case (trial.place)
-      PLACE_OUTSIDE: trial.number = NUMBER_NO;
-      PLACE_ON_WIRE: trial.number = NUMBER_YES;
-      default: trial.number = (flush && trial.lost == 0) ? NUMBER_NO : NUMBER_OPEN;
+      PLACE_OUTSIDE: begin
+        trial.numbered = 0;
+        trial.number_basis = "cell entered at or after the fall";
+      end
+      PLACE_ON_WIRE: begin
+        trial.numbered = 1;
+        trial.number_basis = "first beat sent before the fall";
+      end
+      default:
+        if (flush) begin
+          trial.numbered = trial.lost > 0;
+          trial.number_basis = "LOST_CELLS after the flush";
+        end else begin
+          trial.numbered = edge_known && trial.offset - latency >= number_edge;
+          trial.number_basis = $sformatf(
+              "the flush sweeps find a number from %0d edges before the first beat", -number_edge);
+        end
     endcase
-    if (trial.number == NUMBER_OPEN) open_trials++;
     failed_now = trial.state == PAL_LK_FAILED;
 
     // Never a request for a fall
@@ -193,13 +199,11 @@ class pal_test_retrain_at_commit extends pal_test_base;
         trial_fail(trial, $sformatf("STATUS.STATE %0d, expected RETRAIN", trial.state));
       if (trial.retrain_count != 1)
         trial_fail(trial, $sformatf("RETRAIN grew by %0d, expected 1", trial.retrain_count));
-      if (trial.number == NUMBER_YES && trial.retrains != 1)
+      if (trial.numbered && trial.retrains != 1)
         trial_fail(trial, $sformatf(
                    "STATUS.RETRAINS %0d with the flit unacked at entry, expected 1",
                    trial.retrains));
-      if (trial.number != NUMBER_YES && trial.retrains > 1)
-        trial_fail(trial, $sformatf("STATUS.RETRAINS %0d after one retrain", trial.retrains));
-      if (trial.number == NUMBER_NO && trial.retrains != 0)
+      if (!trial.numbered && trial.retrains != 0)
         trial_fail(trial, $sformatf(
                    "STATUS.RETRAINS %0d with nothing unacked at entry, expected 0",
                    trial.retrains));
@@ -207,11 +211,11 @@ class pal_test_retrain_at_commit extends pal_test_base;
 
     // FAILED at the limit of 0 by the number at entry, else a retrain
     if (limit == 0) begin
-      if (trial.number == NUMBER_YES && !failed_now)
+      if (trial.numbered && !failed_now)
         trial_fail(trial, $sformatf(
                    "STATUS.STATE %0d RETRAINS %0d with the flit unacked at entry, expected FAILED",
                    trial.state, trial.retrains));
-      if (trial.number == NUMBER_NO && failed_now)
+      if (!trial.numbered && failed_now)
         trial_fail(trial, "FAILED with nothing unacked at entry, expected a retrain");
       if (failed_now && (!trial.failed_irq || trial.retrain_count != 0))
         trial_fail(trial, $sformatf(
@@ -232,9 +236,16 @@ class pal_test_retrain_at_commit extends pal_test_base;
                    trial.final_state, trial.final_irq));
       if (trial.lost < 0 || trial.lost > 1)
         trial_fail(trial, $sformatf("LOST_CELLS grew by %0d for a lone cell", trial.lost));
-      if (trial.number == NUMBER_YES && trial.lost != 1)
+      if (trial.numbered && trial.lost != 1)
         trial_fail(trial, $sformatf(
                    "LOST_CELLS grew by %0d, expected 1 for the flit sent before the fall",
+                   trial.lost));
+
+      // No data flit takes a number in RETRAIN or FAILED, so a cell that
+      // entered at or after the fall cannot be lost
+      if (!trial.numbered && trial.lost != 0)
+        trial_fail(trial, $sformatf(
+                   "LOST_CELLS grew by %0d for a cell that entered at or after the fall, expected 0",
                    trial.lost));
       if (trial.lost_irq != (trial.lost > 0))
         trial_fail(trial, $sformatf("IRQ_STATUS.LOST %0d with LOST_CELLS +%0d", trial.lost_irq,
@@ -250,19 +261,11 @@ class pal_test_retrain_at_commit extends pal_test_base;
         trial_fail(trial, $sformatf("the cell reached B %0d times after link-up, expected once",
                                     trial.delivered));
     end
-    if (trial.place == PLACE_OUTSIDE && flush && trial.lost > 0)
-      progress($sformatf("%s: %s: the cell entered after the fall and was still numbered",
-                         pass_label, trial.label));
-    if (trial.number == NUMBER_OPEN && trial.lost > 0 &&
-        !(failed_now || (limit != 0 && trial.retrains != 0)))
-      progress($sformatf(
-               "%s: %s: numbered at the flush but not counted at entry, which is right only if the number came after the entry edge",
-               pass_label, trial.label));
     if (trial.lost > 0) env.cov.hit(CP_LOST_CELLS);
   endfunction
 
   // One fall at edge ingress + offset
-  task one_trial(int limit, bit flush, int offset);
+  task one_trial(int limit, bit flush, int offset, int latency);
     pal_fall_trial trial;
     longint ingress;
     longint fall;
@@ -356,7 +359,7 @@ class pal_test_retrain_at_commit extends pal_test_base;
     cycles(DELIVERY_WAIT);
     trial.delivered = env.mon[1].egress_class_beats[CELL_CLASS] - cells;
     trial.request = request_seen;
-    judge(trial, limit, flush);
+    judge(trial, limit, flush, latency);
     progress($sformatf("%s: %s", pass_label, trial.describe()));
     trials.push_back(trial);
   endtask
@@ -366,27 +369,33 @@ class pal_test_retrain_at_commit extends pal_test_base;
     int latency;
     int first;
     int places[3];
-    int numbered_inside;
-    string first_number;
+    int first_numbered;
+    int found_edge;
     string first_count;
     pass_label = $sformatf("RETRAIN_LIMIT %0d, %s", limit,
                            flush ? $sformatf("RETRAIN_TIMEOUT %0d", TIMEOUT) : "link-up");
     set_registers(limit, flush ? TIMEOUT : PAL_RST_RETRAIN_TIMEOUT);
     calibrate(latency);
-    first = trials.size();
-    for (int offset = -EARLY; offset <= latency + LATE; offset++) one_trial(limit, flush, offset);
 
-    // Kinds reached, and where the number and the count start
+    // Skip a link-up sweep that has no edge to judge its count by, and fail
+    if (!flush && !edge_known) begin
+      fail($sformatf("%s: no flush sweep found where the flit takes its number", pass_label),
+           "fall sweep");
+      return;
+    end
+    first = trials.size();
+    for (int offset = -EARLY; offset <= latency + LATE; offset++)
+      one_trial(limit, flush, offset, latency);
+
+    // Count the places reached, and find where the number and the count start
     places = '{0, 0, 0};
-    numbered_inside = 0;
-    first_number = "none";
+    first_numbered = -1;
     first_count = "none";
     for (int i = trials.size() - 1; i >= first; i--) begin
       pal_fall_trial trial;
       trial = trials[i];
       places[trial.place]++;
-      if (trial.place == PLACE_INSIDE && trial.lost > 0) numbered_inside++;
-      if (trial.lost > 0) first_number = trial.label;
+      if (trial.lost > 0) first_numbered = i;
       if ((limit == 0 && trial.state == PAL_LK_FAILED) || (limit != 0 && trial.retrains != 0))
         first_count = trial.label;
     end
@@ -395,15 +404,37 @@ class pal_test_retrain_at_commit extends pal_test_base;
              pass_label, places[PLACE_OUTSIDE], places[PLACE_INSIDE], places[PLACE_ON_WIRE]));
     if (flush)
       progress($sformatf("%s: first trial with the flit numbered at the flush: %s", pass_label,
-                         first_number));
+                         first_numbered < 0 ? "none" : trials[first_numbered].label));
     progress($sformatf("%s: first trial whose entry counts the flit: %s", pass_label,
                        first_count));
     if (places[PLACE_OUTSIDE] == 0 || places[PLACE_INSIDE] == 0 || places[PLACE_ON_WIRE] == 0)
       fail($sformatf("%s: the sweep missed a place of the fall", pass_label), "fall sweep");
-    if (flush && numbered_inside == 0)
-      fail($sformatf("%s: no fall met a numbered flit before its first beat", pass_label),
-           "fall sweep");
+    if (!flush) return;
+
+    // Require the edge at which the flit takes its number with no beat sent,
+    // one edge after a trial that found none
+    if (first_numbered <= first || trials[first_numbered].place != PLACE_INSIDE ||
+        trials[first_numbered - 1].offset != trials[first_numbered].offset - 1) begin
+      fail($sformatf(
+           "%s: the sweep missed the fall that first meets the flit numbered before its first beat",
+           pass_label), "fall sweep");
+      return;
+    end
+
+    // Hold both flush sweeps to one edge, counted back from the first beat
+    found_edge = trials[first_numbered].offset - latency;
+    if (edge_known && found_edge != number_edge)
+      fail($sformatf(
+           "%s: the flit is first numbered %0d edges before its first beat, %0d in the earlier sweep",
+           pass_label, -found_edge, -number_edge), "fall sweep");
+    number_edge = found_edge;
+    edge_known = 1;
   endtask
+
+  function int numbered_count();
+    numbered_count = 0;
+    foreach (trials[i]) if (trials[i].numbered) numbered_count++;
+  endfunction
 
   virtual task body();
     fork
@@ -417,8 +448,8 @@ class pal_test_retrain_at_commit extends pal_test_base;
     one_pass(255, 1);
     one_pass(0, 1);
     one_pass(255, 0);
-    progress($sformatf("%0d trials, %0d of them with the number at entry not decided",
-                       trials.size(), open_trials));
+    progress($sformatf("%0d trials, %0d of them with the flit numbered at entry",
+                       trials.size(), numbered_count()));
     env.drv[0].allow_packets(CELL_CLASS, -1);
     drain();
   endtask
