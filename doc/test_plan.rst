@@ -702,15 +702,21 @@ Tests
        RETRAIN_LIMIT 0 the bridge is FAILED with IRQ_STATUS.FAILED set and
        RETRAIN unchanged. With nothing unacked, the bridge is in RETRAIN
        with RETRAINS 0 at both limits. RETRAIN grows by one for every
-       retrain. The flit was unacked when its first beat was sent before
-       the fall. It was not when its cell entered at or after the fall, or
-       when the flush finds it without a number. The flush adds 0 or 1 to
-       LOST_CELLS, 1 when the first beat was sent, and sets
-       IRQ_STATUS.LOST exactly when it adds one, and B receives the cell
-       exactly when it was not lost. After link-up B receives it once.
-       Every sweep must hold falls of all three kinds, and each flush sweep
-       one that finds the flit numbered before its first beat. Trials that
-       the specification does not decide are reported and not judged.
+       retrain. The flit was unacked at the entry when its first beat was
+       sent before the fall, or when the flush finds it numbered, because
+       no data flit takes a number in RETRAIN or FAILED. It was not when
+       its cell entered at or after the fall, or when the flush finds it
+       without a number. The link-up sweep has no flush, so there a flit
+       with no beat sent counts as unacked from the edge, counted back from
+       its first PHY beat, at which the flush sweeps first find it
+       numbered. The flush adds 1 to LOST_CELLS when the flit was unacked
+       at the entry and 0 otherwise, and sets IRQ_STATUS.LOST when it adds
+       one, and B receives the cell only when it was not lost. After
+       link-up B receives it once. Every sweep must hold falls of all
+       three kinds. Each flush sweep must reach the fall that first finds
+       the flit numbered with no beat sent, one edge after a fall that
+       finds no number, and both flush sweeps must find it at the same
+       distance from the first beat.
 
 Egress cases of the receive buffer unit test
 --------------------------------------------
@@ -1012,16 +1018,31 @@ passes with one cycle to spare at COAL_BOUND 48.
 The latency test waits a random 200 to 349 cycles before each of its
 sixteen cells, so its worst case depends on the seed and the stimulus.
 
-``retrain_at_commit`` passed on seeds 1 to 3 in the simulator (``make
+``retrain_at_commit`` passes on seeds 1 to 3 in the simulator (``make
 top-retrain_at_commit SEEDS="1 2 3"``) and in the coverage build (``make
 coverage-retrain_at_commit SEEDS="1 2 3"``). The flit's first PHY beat
 comes 10 cycles after the ingress edge. In both flush sweeps the flush
 first finds the flit numbered when the fall is first sampled 5 edges
-after the ingress edge, and there the entry does not count it: RETRAINS
-reads 0 at RETRAIN_LIMIT 255, and at RETRAIN_LIMIT 0 the bridge retrains
-instead of entering FAILED. From 6 edges on the entry counts it. The
-result at 5 edges is right only if the flit took its number after the
-entry edge, which the test cannot tell.
+after the ingress edge, 5 edges before the first beat, and from there on
+the entry counts it in all three sweeps. Of the 45 trials of a seed, 24
+have the flit unacked at the entry. On the RTL before link control
+counted a flit committed in the cycle of the entry, the test fails on
+each of the three seeds at that fall and nowhere else, once in each
+sweep:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Sweep
+     - Values at the fall 5 edges after the ingress edge
+   * - RETRAIN_LIMIT 255, RETRAIN_TIMEOUT 30
+     - STATUS.STATE 3, RETRAINS 0 (expected 1), LOST_CELLS +1
+   * - RETRAIN_LIMIT 0, RETRAIN_TIMEOUT 30
+     - STATUS.STATE 3 (expected 4), RETRAINS 0, IRQ_STATUS.FAILED 0,
+       RETRAIN +1, LOST_CELLS +1
+   * - RETRAIN_LIMIT 255, link-up
+     - STATUS.STATE 3, RETRAINS 0 (expected 1)
 
 Every top-level test ran in Verilator in ``make coverage``
 (``doc/coverage.rst``). ``make gls-reset`` and ``make gls-test``
@@ -1108,13 +1129,4 @@ or are not made:
   alike.
 * The crosses of ``cg_packets`` and ``cg_errors`` are reported and not
   required by any test.
-* The ports show no sequence number before a flit's first beat, and the
-  interface specification does not say whether a data flit can take its
-  number after the edge that enters RETRAIN. A flush after the retrain
-  shows whether the flit had a number by then, but not whether it took it
-  at the entry edge, where the entry must count it, or after it.
-  ``retrain_at_commit`` therefore reports such a trial without judging
-  the count. Its link-up sweep has no flush, so a trial in which the cell
-  had entered A and no beat had left is judged on state and delivery
-  alone.
 * Line and branch coverage is collected outside this testbench.
