@@ -1032,17 +1032,17 @@ when ``fr_unacked`` is not zero and the ack is not ``fr_next_tx`` - 1.
 A new flit taken in the cycle a retrain starts is unacked at the entry,
 but ``fr_unacked`` and ``fr_next_tx`` show it only from the next cycle.
 Link control therefore reads ``fe_new_take`` and counts a flit as left
-unacked whenever it is high, also beside an ack of every earlier flit.
-The take is formed late in the cycle from the encoder's boundary logic,
-and in link control it feeds only the retrain count and the RETRAIN_LIMIT
+unacked whenever it is high, also beside an ack of every earlier flit. In
+link control the take feeds only the retrain count and the RETRAIN_LIMIT
 check.
 In the cycle of ``fk_flush`` nothing counts as unacked, because
 ``fr_unacked`` still holds the count from before the flush until the edge
 that ends that cycle, and the encoder takes no flit in that cycle. A
 retrain request from the replay controller in that cycle is dropped,
 because the go-back that raised it fell in the cycle that decided the
-flush, and the flush wins over a request of its own cycle. The retrain start marks the report of an ack it has counted, and
-the marked report neither clears the count nor counts as progress again.
+flush, and the flush wins over a request of its own cycle. The retrain
+start marks the report of an ack it has counted, and the marked report
+neither clears the count nor counts as progress again.
 A training of one cycle returns the block to ACTIVE before that report
 arrives, so the mark, not the state, tells it apart.
 
