@@ -856,7 +856,10 @@ CTRL.REINIT must bring both bridges back to one session.
 A requested retrain waits two cycles with ``lk_tx_en`` low before it
 enters RETRAIN, so the flit committed with the request already shows in
 ``rp_unacked`` at the entry. Only the link fall enters at the edge that
-ends the commit cycle.
+ends the commit cycle. On the RTL before link control counted the commit
+(with ``pk_commit_valid`` added as an unused port), the two link-fall
+cases fail on seeds 1 to 3 with this testbench, and the four requested
+cases pass.
 
 Cover points
 ------------
