@@ -144,8 +144,8 @@ Latest figures
 The figures below were measured with ``make coverage`` on the RTL in this
 tree, in a clean clone. That run built the 15 unit testbenches in
 ``UNITS`` (``lnk`` with seeds 1, 2 and 3, the others with seed 1) and ran
-the 42 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 8, the
-others with seed 1). All 66 runs passed.
+the 44 top-level tests in ``TOP_TESTS`` (``random`` with seeds 1 to 8, the
+others with seed 1). All 68 runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -261,8 +261,9 @@ except the one in ``pal_fl_gf.vh``, which is marked in the file itself:
 
 The figures below were measured with ``make flink-coverage`` in a clean
 clone, on the RTL in this tree. It built the 9 unit testbenches and the
-top-level testbench and made 84 runs, all of which passed, with
-``uncorrectable`` on seeds 1 to 8 and ``random`` on seeds 1 to 4. Under
+top-level testbench and made 87 runs, all of which passed, with
+``uncorrectable`` on seeds 1 to 8, ``retrain_at_bind`` on seeds 1 to 3
+and ``random`` on seeds 1 to 4. Under
 Verilator the top-level tests that randomize the
 most take longest (``goodput``, ``correctable`` and ``uncorrectable``, up
 to about 3 minutes each). Two tests once failed only under Verilator,

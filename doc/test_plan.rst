@@ -964,7 +964,7 @@ Status
 ------
 
 On the RTL in this tree, ``make test`` ran the unit tests of the bridge and
-the flit link and the 42 top-level tests of the bridge, with ``random`` on
+the flit link and the 44 top-level tests of the bridge, with ``random`` on
 seeds 1 to 8 (``SEEDS_random`` in the Makefile) and every other test on
 seed 1. Every bridge run passed. The figures below come from the runs of
 ``make top-NAME`` with the target named.
