@@ -45,12 +45,6 @@ class fl_test_retrain_at_bind extends fl_test_linkup;
     return $sformatf("B %s %0d", d < 0 ? "-" : "+", d < 0 ? -d : d);
   endfunction
 
-  task read_counter(int s, int index, output longint value);
-    bit [31:0] v;
-    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * index), v);
-    value = v;
-  endtask
-
   // Count the cycles in which A's phy_retrain_req is high
   task watch_request();
     forever begin

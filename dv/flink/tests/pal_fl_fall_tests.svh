@@ -384,12 +384,6 @@ class fl_test_fall_ack_muted extends fl_test_linkup;
     index = -1;
   endtask
 
-  task read_counter(int s, int i, output longint value);
-    bit [31:0] v;
-    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * i), v);
-    value = v;
-  endtask
-
   // A sends one flit, and the delay from its last beat at B to the start of
   // B's control flit that acks it is measured. Three more flits follow gap
   // cycles later, and B's control flit for them is due the same delay after
@@ -608,12 +602,6 @@ class fl_test_retrain_after_flush extends fl_test_linkup;
   function void fail_case(string label, string msg);
     env.model.fail(1, {label, ": ", msg});
   endfunction
-
-  task read_counter(int s, int index, output longint value);
-    bit [31:0] v;
-    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * index), v);
-    value = v;
-  endtask
 
   // B sends six flits, A re-inits before it acks them, and A's INIT passes
   // at B in cycle V. B's link is first sampled low at V + offset for

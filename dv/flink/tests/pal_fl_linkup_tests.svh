@@ -42,6 +42,13 @@ class fl_test_linkup extends fl_test;
     end
   endtask
 
+  // Read counter index of port s
+  task read_counter(int s, int index, output longint value);
+    bit [31:0] v;
+    env.apb[s].read(PAL_FL_REG_COUNTERS + 12'(4 * index), v);
+    value = v;
+  endtask
+
   // Index of the first flit of port s that starts at or after cycle c
   function int first_from(int s, longint c);
     for (int i = env.phy.sent[s].size() - 1; i >= 0; i--)
